@@ -8,9 +8,17 @@ interface slk_channel_ctrl_if;
   logic             apply_pending;
   logic             applied;
   logic             idle;
+  logic [SAMPLE_W-1:0] stuck_clear_low;
+  logic [SAMPLE_W-1:0] stuck_clear_high;
   slk_chan_strobe_t strobe;
   slk_chan_status_t status;
 
-  modport registers(output config_active, enable, run, apply_pending, applied, input idle, strobe, status);
-  modport channel(input config_active, enable, run, apply_pending, applied, output idle, strobe, status);
+  modport registers(
+      output config_active, enable, run, apply_pending, applied, stuck_clear_low, stuck_clear_high,
+      input idle, strobe, status
+  );
+  modport channel(
+      input config_active, enable, run, apply_pending, applied, stuck_clear_low, stuck_clear_high,
+      output idle, strobe, status
+  );
 endinterface
