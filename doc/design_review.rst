@@ -1,0 +1,171 @@
+Design review
+=============
+
+The architecture was reviewed before any RTL was written, by reviewers who
+had not taken part in it and who worked concrete cases through the plan step
+by step. A second review of the plan added four cases later. Every fault they
+could show is listed below with the fix that went into the design and the test
+or run that covers it. A row whose covering test has not landed says so.
+
+Test names refer to the test plan in the verification document (make targets
+``test-<name>``).
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A 1,000 LSB pulse 40 samples after an 8,000 LSB pulse, on a tail
+       600 LSB above the baseline. A CFD taken from the long-term baseline
+       never crosses, so the pulse arms and vanishes without a record or a
+       loss count. In a 300 LSB undershoot a small pulse is lost the same way
+       and a larger one walks by 1.5 ns.
+     - high
+     - The CFD is taken from the level latched at arming. An arm that finds
+       no crossing is counted as rejected and its clocks are dead time.
+     - not yet covered
+   * - R2
+     - Sync armed while stopped, then ``RUN`` set. The edge arrives mid-run,
+       ``now`` jumps back, queued records wait for milliseconds and output
+       time stamps fall.
+     - high
+     - The stopped-and-empty test is made in the clock of the load. One load
+       per arm. An edge that cannot load sets ``SYNC_MISSED``.
+     - not yet covered
+   * - R3
+     - ``now`` wraps, at once after a load just below the wrap. A modular
+       deadline sends a record early and out of order, or a wider deadline
+       is never reached and the queue blocks.
+     - high
+     - Eligibility and order use serial-number arithmetic on the time stamp.
+     - not yet covered
+   * - R4
+     - A 1,000 LSB event with an 8,000 LSB pulse starting 2 samples before
+       its gate end. The second trigger's CFD time lies after the gate, so
+       nothing is flagged and the total grows by about 12,000 unflagged.
+     - medium
+     - Triggers and pile-up marks carry their onset and are matched to gates
+       by onset.
+     - not yet covered
+   * - R5
+     - A counter clear in the clock of a loss increment zeroes the count, so
+       a trigger has neither record nor loss count. A snapshot followed by a
+       separate clear loses everything between them.
+     - medium
+     - A clear loads that clock's increment. One snapshot-and-clear command
+       acts on one edge.
+     - not yet covered
+   * - R6
+     - The baseline rounded to Q14.2 before subtraction. The gate length
+       times the rounding error reaches 32 LSB-samples on the total, and
+       class disagreement with a double-precision model is 2.6 to 4.7 %.
+     - high
+     - The baseline is subtracted as Q14.10 and rounded once to the
+       integral's two fraction bits.
+     - not yet covered
+   * - R7
+     - Linear CFD interpolation on fast pulses gives 229 ps rms at a 1.1 ns
+       rise and 115 ps at 1.7 ns, whatever the CFD delay and fraction.
+     - high
+     - A 64-entry fraction-correction table shared by all channels. The
+       timing figure is measured at a 2.0 ns rise.
+     - not yet covered
+   * - R8
+     - A single 2,000 LSB pulse. Its second difference has a positive tail
+       lobe of about a third of the amplitude, far above any usable
+       hysteresis, so a rule that flags any third lobe flags nearly every
+       pulse.
+     - high
+     - The single-pulse pattern is positive, negative, then a positive tail
+       of any height. Only a second negative lobe below the hysteresis marks
+       pile-up.
+     - not yet covered
+   * - R9
+     - After a stall the eight oldest records sit on one channel. Each pop
+       waits for a RAM read of the next key and a 16-way minimum, about
+       6 ns, so one record per two clocks cannot be met.
+     - medium
+     - The budget is one record per four clocks, and the first two keys of
+       each queue are kept in flops.
+     - not yet covered
+   * - R10
+     - Tail = total - 1 with total = 2\ :sup:`20` + 1023. The midpoint
+       reciprocal is slightly too large, the product wraps to 0x001F and the
+       event is classed gamma.
+     - low
+     - The ratio saturates at 0xFFFF, and tail >= total gives 0xFFFF
+       directly.
+     - not yet covered
+   * - R11
+     - A 60 LSB pulse below the arming threshold, then 15 samples later a
+       600 LSB pulse. The pile-up mark arrives before the second pulse's
+       event opens and is thrown away.
+     - medium
+     - The channel keeps the latest mark and trigger onsets and checks them
+       when an event opens.
+     - not yet covered
+   * - R12
+     - A polarity change applied while the channel runs gives a spurious
+       event and a stale baseline. Warm-up after enable was counted as live
+       time.
+     - low
+     - A polarity change re-seeds the baseline and restarts warm-up. Warm-up
+       is dead time.
+     - not yet covered
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - At 1 Mcps with a 16-sample hold-off and a 16 LSB window, the slow
+       tail of each pulse falls back inside the window long before the gate
+       ends and is averaged into the baseline. The bias of about 2.4 LSB
+       removes about 580 from the next tail integral, so ratios shift with
+       count rate.
+     - high
+     - Samples from an arm to the end of its trigger's gates (or hold-off,
+       if later) are busy and never update the baseline or the noise
+       estimate.
+     - not yet covered
+   * - S2
+     - A DC step of 40 LSB on a channel running at 1 Mcps. Every quiet
+       sample lies outside the window, and each trigger restarted the
+       excursion timer, so the baseline would never be re-seeded.
+     - high
+     - A trigger does not restart the excursion timer. Busy samples pause
+       it, and only a run of 16 samples inside the window clears it.
+     - not yet covered
+   * - S3
+     - The output is stalled for more than 2\ :sup:`47` clocks (78 hours).
+       Every queued head then looks younger than ``now`` and none is
+       eligible, so the block hangs until reset.
+     - medium
+     - Time is kept as 64 bits inside the block and the merger compares
+       64-bit time stamps, so the limit is 2\ :sup:`63` clocks (about 580
+       years). Records carry the upper 16 bits as a time-stamp extension.
+     - not yet covered
+   * - S4
+     - ``APPLY`` written while an arm is in progress. The arm becomes a
+       trigger, the next clock looks idle, and the event opens with the new
+       ``PRE`` but a reference sample found with the old CFD delay.
+     - medium
+     - Idle also requires that no trigger is on its way to the integrator,
+       and a pending ``APPLY`` blocks new arms until the copy is made.
+     - not yet covered
