@@ -351,10 +351,12 @@ module slk_merger
   );
 
   // Output stage of two records
+  // TVALID is gated by the reset so that it stays low in the reset clocks
+  // before the synchronous reset has cleared the stage.
   always_comb begin
     out_tail = out_head_q ^ (out_count_q == OUT_COUNT_W'(1));
     current_record = out_record_q[out_head_q];
-    m_axis_tvalid = out_count_q != OUT_COUNT_W'(0);
+    m_axis_tvalid = rst_n && out_count_q != OUT_COUNT_W'(0);
     m_axis_tdata = beat_q ? current_record[BEAT_W+:BEAT_W] : current_record[0+:BEAT_W];
     m_axis_tlast = beat_q;
     beat_done = m_axis_tvalid && m_axis_tready;
