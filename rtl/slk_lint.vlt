@@ -1,0 +1,11 @@
+`verilator_config
+
+// The package serves every unit, so any one build leaves some constants unread
+lint_off -rule UNUSEDPARAM -file "*/slk_pkg.sv"
+
+// The stamp extractor takes a whole record and reads only the time stamp fields
+lint_off -rule UNUSEDSIGNAL -file "*/slk_pkg.sv" -match "*'bits'*"
+
+// A unit linted as a top leaves the inputs of its sink interfaces open. The
+// elaboration check of synthesis still refuses any undriven interface signal.
+lint_off -rule UNDRIVEN -file "*/slk_*_if.sv"

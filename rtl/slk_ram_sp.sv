@@ -1,0 +1,61 @@
+// Single-port RAM wrapper
+
+// Read data is valid only in the clock after a read (enable high, write low)
+// and is undefined after a write or an idle clock.
+module slk_ram_sp #(
+    parameter int unsigned DEPTH = 256,
+    parameter int unsigned WIDTH = 32,
+    localparam int unsigned ADDRESS_W = $clog2(DEPTH)
+) (
+    input  logic                 clk,
+    input  logic                 enable,
+    input  logic                 write,
+    input  logic [ADDRESS_W-1:0] address,
+    input  logic [    WIDTH-1:0] write_data,
+    output logic [    WIDTH-1:0] read_data
+);
+
+  localparam int unsigned MACRO_DEPTH = 256;
+  localparam int unsigned MACRO_WIDTH = 32;
+  localparam int unsigned MACRO_ADDRESS_W = 8;
+
+  // Refuse sizes the macro cannot hold
+  if (DEPTH < 2 || DEPTH > MACRO_DEPTH || WIDTH != MACRO_WIDTH) begin : gen_bad_size
+    $fatal(1, "slk_ram_sp: DEPTH must be 2 to 256 and WIDTH must be 32");
+  end
+
+`ifdef SLK_BEHAVIORAL_RAM
+
+  logic [WIDTH-1:0] memory[DEPTH];
+
+  always_ff @(posedge clk) begin
+    if (enable && write) begin
+      memory[address] <= write_data;
+    end
+    if (enable && !write) begin
+      read_data <= memory[address];
+    end
+  end
+
+`else
+
+  logic [MACRO_ADDRESS_W-1:0] macro_address;
+
+  // Pad the address to the macro width
+  always_comb begin
+    macro_address = '0;
+    macro_address[ADDRESS_W-1:0] = address;
+  end
+
+  fakeram7_256x32 u_macro (
+      .clk(clk),
+      .ce_in(enable),
+      .we_in(write),
+      .addr_in(macro_address),
+      .wd_in(write_data),
+      .rd_out(read_data)
+  );
+
+`endif
+
+endmodule
