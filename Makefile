@@ -1,0 +1,210 @@
+# Salakot-PSD build and test
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := ci
+MAKEFLAGS += --no-builtin-rules
+
+BUILD := build
+DESIGN_LIST := rtl/slk_top.f
+MODEL_LIST := rtl/slk_models.f
+CHECK_LIST := rtl/slk_checkers.f
+LINT_WAIVERS := rtl/slk_lint.vlt
+SIMULATORS := team verilator icarus
+
+include tools/tools.mk
+
+# Files named by a mix of .f lists and sources
+list_sources = $(filter-out %.f,$(1)) $(foreach list,$(filter %.f,$(1)),$(shell grep -Ev '^\s*($$|[-+]|//)' $(list)))
+file_args = $(foreach file,$(1),$(if $(filter %.f,$(file)),-f $(file),$(file)))
+
+MODEL_FILES := $(call list_sources,$(MODEL_LIST))
+DESIGN_FILES := $(call list_sources,$(DESIGN_LIST))
+
+# Design tops: the whole block once it exists, its units until then
+UNIT_TOPS := $(basename $(notdir $(filter-out %_pkg.sv %_if.sv,$(DESIGN_FILES))))
+DESIGN_TOPS := $(if $(filter rtl/slk_top.sv,$(DESIGN_FILES)),slk_top,$(UNIT_TOPS))
+
+VERILATOR_LINT := verilator --quiet --lint-only -Wall $(LINT_WAIVERS)
+VERILATOR_SIM := verilator --binary --timing --assert --timescale 1ns/1ps --x-initial unique --x-assign unique \
+	-j 0 $(LINT_WAIVERS)
+SLANG := slang -q -Wextra --allow-toplevel-iface-ports
+ICARUS := iverilog -g2012
+
+# Test registration: fragments add names to TESTS and set the name_ variables
+TESTS :=
+include $(sort $(wildcard dv/unit/*/unit.mk)) $(wildcard dv/tb/top.mk)
+
+T ?= $(TESTS)
+
+.PHONY: ci lint elab test coverage formal clean versions
+
+ci: lint test elab
+
+# Lint every shipped build
+lint:
+	@echo "lint: tops $(DESIGN_TOPS)"
+	@for file in $(wildcard rtl/*.sv); do \
+	  grep -qx "$$file" $(DESIGN_LIST) $(MODEL_LIST) $(CHECK_LIST) || echo "NOTE: $$file is in no file list"; \
+	done
+	@for top in $(DESIGN_TOPS); do \
+	  echo "lint: verilator $$top"; \
+	  $(VERILATOR_LINT) -f $(MODEL_LIST) -f $(DESIGN_LIST) -f $(CHECK_LIST) --top-module $$top; \
+	  echo "lint: slang $$top"; \
+	  $(SLANG) -f $(MODEL_LIST) -f $(DESIGN_LIST) -f $(CHECK_LIST) --top $$top; \
+	done
+	@echo "PASS lint"
+
+# Elaborate the design for synthesis
+elab:
+	@for top in $(DESIGN_TOPS); do \
+	  echo "elab: $$top"; \
+	  $(call ELAB_CHECK,$$top,-f $(DESIGN_LIST),$(MODEL_FILES)); \
+	done
+	@echo "PASS elab"
+
+# Test runs
+# Each run leaves build/test/NAME/SIM/SEED/run.log and a result file of one word
+test_sims = $(filter $(SIMULATORS),$($(1)_SIMS))
+test_checks = $(if $(filter undefined,$(origin $(1)_CHECKS)),$(CHECK_LIST),$($(1)_CHECKS))
+test_sources = $(call list_sources,$(MODEL_LIST) $($(1)_FILES))
+test_defines = $($(1)_DEFINES)
+verilator_deps = $(MODEL_LIST) $($(1)_FILES) $(call test_checks,$(1)) $(call test_sources,$(1)) \
+	$(call list_sources,$(call test_checks,$(1))) $(LINT_WAIVERS)
+
+# Count the results of a set of runs and fail on any failure or missing result
+define summarize
+	@pass=0; fail=0; \
+	for result in $(1); do \
+	  if [ -f $$result ] && [ "$$(cat $$result)" = PASS ]; then pass=$$((pass + 1)); \
+	  else fail=$$((fail + 1)); echo "failed: $$(dirname $$result)"; fi; \
+	done; \
+	echo "$(2): $$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ] && [ $$pass -gt 0 ]
+endef
+
+# Judge one run from its exit code and log
+define judge
+	if [ $$status -eq 0 ] && grep -Eq '^PASS' $(1)/run.log \
+	    && ! grep -Eq '^(FAIL|ERROR|%Error|%Fatal|FATAL)' $(1)/run.log; then \
+	  echo PASS > $(1)/result; echo "PASS $(2)"; \
+	else \
+	  echo FAIL > $(1)/result; echo "FAIL $(2) (exit $$status, log $(1)/run.log)"; \
+	fi
+endef
+
+define sim_rules
+$(BUILD)/test/$(1)/verilator/obj/sim: $(call verilator_deps,$(1))
+	@echo "build: $(1) verilator"
+	@rm -rf $$(@D) && mkdir -p $$(@D)
+	@$(VERILATOR_SIM) --top-module $($(1)_TOP) -Mdir $$(@D) -o sim $(addprefix -D,$(call test_defines,$(1))) \
+	  -f $(MODEL_LIST) $(call file_args,$($(1)_FILES)) $(call file_args,$(call test_checks,$(1))) \
+	  > $$(@D)/build.log 2>&1 || { tail -40 $$(@D)/build.log; exit 1; }
+
+$(BUILD)/test/$(1)/icarus/sim.vvp: $(MODEL_LIST) $($(1)_FILES) $(call test_sources,$(1))
+	@echo "build: $(1) icarus"
+	@mkdir -p $$(@D)
+	@$(ICARUS) -o $$@ -s $($(1)_TOP) $(addprefix -D,$(call test_defines,$(1))) \
+	  -f $(MODEL_LIST) $(call file_args,$($(1)_FILES)) 2>&1 | tee $$(@D)/build.log
+	@! grep -q -i error $$(@D)/build.log
+
+$(BUILD)/coverage/$(1)/obj/sim: $(call verilator_deps,$(1))
+	@echo "build: $(1) verilator coverage"
+	@rm -rf $$(@D) && mkdir -p $$(@D)
+	@$(VERILATOR_SIM) --coverage-line --top-module $($(1)_TOP) -Mdir $$(@D) -o sim \
+	  $(addprefix -D,$(call test_defines,$(1))) -f $(MODEL_LIST) $(call file_args,$($(1)_FILES)) \
+	  $(call file_args,$(call test_checks,$(1))) > $$(@D)/build.log 2>&1 || { tail -40 $$(@D)/build.log; exit 1; }
+
+coverage-$(1): $(BUILD)/coverage/$(1)/obj/sim $($(1)_PRE)
+	@for seed in $($(1)_SEEDS); do \
+	  dir=$(BUILD)/coverage/$(1)/$$$$seed; rm -rf $$$$dir; mkdir -p $$$$dir; status=0; \
+	  echo "run: $(1) coverage seed $$$$seed"; \
+	  $$< +verilator+rand+reset+2 +verilator+seed+$$$$seed +verilator+coverage+file+$$$$dir/coverage.dat \
+	    +seed=$$$$seed $($(1)_ARGS) > $$$$dir/run.log 2>&1 || status=$$$$?; \
+	  $$(call judge,$$$$dir,$(1) coverage seed $$$$seed); \
+	done
+
+.PHONY: coverage-$(1)
+
+$(foreach seed,$($(1)_SEEDS),$(eval $(call seed_rules,$(1),$(seed))))
+
+test-$(1)-team: $(foreach seed,$($(1)_SEEDS),run-$(1)-team-$(seed))
+	$$(call summarize,$(foreach seed,$($(1)_SEEDS),$(BUILD)/test/$(1)/team/$(seed)/result),test-$(1)-team)
+
+test-$(1)-verilator: $(foreach seed,$($(1)_SEEDS),run-$(1)-verilator-$(seed))
+	$$(call summarize,$(foreach seed,$($(1)_SEEDS),$(BUILD)/test/$(1)/verilator/$(seed)/result),test-$(1)-verilator)
+
+test-$(1)-icarus: $(foreach seed,$($(1)_SEEDS),run-$(1)-icarus-$(seed))
+	$$(call summarize,$(foreach seed,$($(1)_SEEDS),$(BUILD)/test/$(1)/icarus/$(seed)/result),test-$(1)-icarus)
+
+test-$(1): $(foreach sim,$(call test_sims,$(1)),$(foreach seed,$($(1)_SEEDS),run-$(1)-$(sim)-$(seed)))
+	$$(call summarize,$(foreach sim,$(call test_sims,$(1)),$(foreach seed,$($(1)_SEEDS),$(BUILD)/test/$(1)/$(sim)/$(seed)/result)),test-$(1))
+
+.PHONY: test-$(1) test-$(1)-team test-$(1)-verilator test-$(1)-icarus
+endef
+
+define seed_rules
+run-$(1)-team-$(2): $($(1)_PRE)
+	@echo "run: $(1) team seed $(2)"
+	@dir=$(BUILD)/test/$(1)/team/$(2); rm -rf $$$$dir; mkdir -p $$$$dir; status=0; \
+	$(call SIM_TEAM_RUN,$($(1)_TOP),$(call SIM_TEAM_DEFINE,$(call test_defines,$(1))) -f $(MODEL_LIST) \
+	  $(call file_args,$($(1)_FILES)) $(call file_args,$(call test_checks,$(1))),$(2),$($(1)_ARGS),$($(1)_DUT),$(BUILD)/test/$(1)/team/cache) \
+	  2>&1 | tee $$$$dir/run.log || status=$$$$?; \
+	$$(call judge,$$$$dir,$(1) team seed $(2))
+
+run-$(1)-verilator-$(2): $(BUILD)/test/$(1)/verilator/obj/sim $($(1)_PRE)
+	@echo "run: $(1) verilator seed $(2)"
+	@dir=$(BUILD)/test/$(1)/verilator/$(2); rm -rf $$$$dir; mkdir -p $$$$dir; status=0; \
+	$(BUILD)/test/$(1)/verilator/obj/sim +verilator+rand+reset+2 +verilator+seed+$(2) +seed=$(2) $($(1)_ARGS) \
+	  2>&1 | tee $$$$dir/run.log || status=$$$$?; \
+	$$(call judge,$$$$dir,$(1) verilator seed $(2))
+
+run-$(1)-icarus-$(2): $(BUILD)/test/$(1)/icarus/sim.vvp $($(1)_PRE)
+	@echo "run: $(1) icarus seed $(2)"
+	@dir=$(BUILD)/test/$(1)/icarus/$(2); rm -rf $$$$dir; mkdir -p $$$$dir; status=0; \
+	vvp -n $(BUILD)/test/$(1)/icarus/sim.vvp +seed=$(2) $($(1)_ARGS) 2>&1 | tee $$$$dir/run.log || status=$$$$?; \
+	$$(call judge,$$$$dir,$(1) icarus seed $(2))
+
+.PHONY: run-$(1)-team-$(2) run-$(1)-verilator-$(2) run-$(1)-icarus-$(2)
+endef
+
+$(foreach name,$(TESTS),$(eval $(call sim_rules,$(name))))
+
+test: $(foreach name,$(T),$(foreach sim,$(call test_sims,$(name)),$(foreach seed,$($(name)_SEEDS),run-$(name)-$(sim)-$(seed))))
+	$(call summarize,$(foreach name,$(T),$(foreach sim,$(call test_sims,$(name)),$(foreach seed,$($(name)_SEEDS),$(BUILD)/test/$(name)/$(sim)/$(seed)/result))),test)
+
+# Line and branch coverage of the design over the Verilator runs
+COVERAGE_TESTS := $(foreach name,$(T),$(if $(filter verilator,$($(name)_SIMS)),$(name)))
+
+coverage: $(addprefix coverage-,$(COVERAGE_TESTS))
+	$(call summarize,$(foreach name,$(COVERAGE_TESTS),$(foreach seed,$($(name)_SEEDS),$(BUILD)/coverage/$(name)/$(seed)/result)),coverage runs)
+	@verilator_coverage --write-info $(BUILD)/coverage/coverage.info \
+	  $(foreach name,$(COVERAGE_TESTS),$(foreach seed,$($(name)_SEEDS),$(BUILD)/coverage/$(name)/$(seed)/coverage.dat))
+	@awk -F'[:,]' '/^SF:/ { file = $$2 } \
+	  file ~ /^rtl\// && file !~ /^rtl\/(models|checkers)\// { \
+	    if ($$1 == "DA") { lines[file]++; if ($$3 > 0) hit[file]++ } \
+	    if ($$1 == "BRDA") { branches[file]++; if ($$5 != "-" && $$5 > 0) taken[file]++ } } \
+	  END { for (f in lines) { printf "coverage: %-32s lines %d/%d, branches %d/%d\n", \
+	    f, hit[f], lines[f], taken[f], branches[f]; tl += lines[f]; th += hit[f]; tb += branches[f]; tt += taken[f] } \
+	    printf "coverage: total lines %d/%d, branches %d/%d\n", th, tl, tt, tb; if (tl == 0) exit 1 }' \
+	  $(BUILD)/coverage/coverage.info
+
+# Formal proofs: fragments add names to FORMAL and set name_SBY
+FORMAL :=
+include $(sort $(wildcard dv/formal/*/formal.mk))
+
+formal:
+	@[ -n "$(strip $(FORMAL))" ] || { echo "FAIL formal: no proofs registered"; exit 1; }
+	@mkdir -p $(BUILD)/formal; pass=0; fail=0; \
+	$(foreach name,$(FORMAL),echo "formal: $(name)"; \
+	  if sby -f -d $(BUILD)/formal/$(name) $($(name)_SBY) > $(BUILD)/formal/$(name).log 2>&1; then \
+	    pass=$$((pass + 1)); echo "PASS formal $(name)"; \
+	  else fail=$$((fail + 1)); echo "FAIL formal $(name) (log $(BUILD)/formal/$(name).log)"; fi; ) \
+	echo "formal: $$pass passed, $$fail failed"; [ $$fail -eq 0 ]
+
+versions:
+	@$(TEAM_TOOLS_VERSION)
+	@verilator --version; iverilog -V 2>&1 | head -1; slang --version; yosys -V
+
+clean:
+	rm -rf $(BUILD)
