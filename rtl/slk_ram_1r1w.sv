@@ -19,7 +19,6 @@ module slk_ram_1r1w #(
 
   localparam int unsigned MACRO_DEPTH = 128;
   localparam int unsigned MACRO_WIDTH = 64;
-  localparam int unsigned MACRO_ADDRESS_W = 7;
   localparam int unsigned MACRO_COUNT = WIDTH / MACRO_WIDTH;
 
   // Refuse sizes the macros cannot hold
@@ -42,6 +41,8 @@ module slk_ram_1r1w #(
   end
 
 `else
+
+  localparam int unsigned MACRO_ADDRESS_W = 7;
 
   logic [MACRO_ADDRESS_W-1:0] macro_read_address;
   logic [MACRO_ADDRESS_W-1:0] macro_write_address;

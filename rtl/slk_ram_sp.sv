@@ -17,7 +17,6 @@ module slk_ram_sp #(
 
   localparam int unsigned MACRO_DEPTH = 256;
   localparam int unsigned MACRO_WIDTH = 32;
-  localparam int unsigned MACRO_ADDRESS_W = 8;
 
   // Refuse sizes the macro cannot hold
   if (DEPTH < 2 || DEPTH > MACRO_DEPTH || WIDTH != MACRO_WIDTH) begin : gen_bad_size
@@ -38,6 +37,8 @@ module slk_ram_sp #(
   end
 
 `else
+
+  localparam int unsigned MACRO_ADDRESS_W = 8;
 
   logic [MACRO_ADDRESS_W-1:0] macro_address;
 

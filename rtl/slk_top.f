@@ -10,3 +10,5 @@ rtl/slk_trigger_if.sv
 rtl/slk_sync.sv
 rtl/slk_ram_sp.sv
 rtl/slk_ram_1r1w.sv
+rtl/slk_merger_min.sv
+rtl/slk_merger.sv
