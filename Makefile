@@ -68,9 +68,11 @@ elab:
 test_sims = $(filter $(SIMULATORS),$($(1)_SIMS))
 test_checks = $(if $(filter undefined,$(origin $(1)_CHECKS)),$(CHECK_LIST),$($(1)_CHECKS))
 test_sources = $(call list_sources,$(MODEL_LIST) $($(1)_FILES))
+uniq = $(if $(1),$(firstword $(1)) $(call uniq,$(filter-out $(firstword $(1)),$(1))))
+check_sources = $(filter-out $(call test_sources,$(1)),$(call uniq,$(call list_sources,$(call test_checks,$(1)))))
 test_defines = $($(1)_DEFINES)
 verilator_deps = $(MODEL_LIST) $($(1)_FILES) $(call test_checks,$(1)) $(call test_sources,$(1)) \
-	$(call list_sources,$(call test_checks,$(1))) $(LINT_WAIVERS)
+	$(call check_sources,$(1)) $(LINT_WAIVERS)
 
 # Count the results of a set of runs and fail on any failure or missing result
 define summarize
@@ -98,7 +100,7 @@ $(BUILD)/test/$(1)/verilator/obj/sim: $(call verilator_deps,$(1))
 	@echo "build: $(1) verilator"
 	@rm -rf $$(@D) && mkdir -p $$(@D)
 	@$(VERILATOR_SIM) --top-module $($(1)_TOP) -Mdir $$(@D) -o sim $(addprefix -D,$(call test_defines,$(1))) \
-	  -f $(MODEL_LIST) $(call file_args,$($(1)_FILES)) $(call file_args,$(call test_checks,$(1))) \
+	  -f $(MODEL_LIST) $(call file_args,$($(1)_FILES)) $(call check_sources,$(1)) \
 	  > $$(@D)/build.log 2>&1 || { tail -40 $$(@D)/build.log; exit 1; }
 
 $(BUILD)/test/$(1)/icarus/sim.vvp: $(MODEL_LIST) $($(1)_FILES) $(call test_sources,$(1))
@@ -113,7 +115,7 @@ $(BUILD)/coverage/$(1)/obj/sim: $(call verilator_deps,$(1))
 	@rm -rf $$(@D) && mkdir -p $$(@D)
 	@$(VERILATOR_SIM) --coverage-line --top-module $($(1)_TOP) -Mdir $$(@D) -o sim \
 	  $(addprefix -D,$(call test_defines,$(1))) -f $(MODEL_LIST) $(call file_args,$($(1)_FILES)) \
-	  $(call file_args,$(call test_checks,$(1))) > $$(@D)/build.log 2>&1 || { tail -40 $$(@D)/build.log; exit 1; }
+	  $(call check_sources,$(1)) > $$(@D)/build.log 2>&1 || { tail -40 $$(@D)/build.log; exit 1; }
 
 coverage-$(1): $(BUILD)/coverage/$(1)/obj/sim $($(1)_PRE)
 	@for seed in $($(1)_SEEDS); do \
@@ -148,7 +150,7 @@ run-$(1)-team-$(2): $($(1)_PRE)
 	@echo "run: $(1) team seed $(2)"
 	@dir=$(BUILD)/test/$(1)/team/$(2); rm -rf $$$$dir; mkdir -p $$$$dir; status=0; \
 	$(call SIM_TEAM_RUN,$($(1)_TOP),$(call SIM_TEAM_DEFINE,$(call test_defines,$(1))) -f $(MODEL_LIST) \
-	  $(call file_args,$($(1)_FILES)) $(call file_args,$(call test_checks,$(1))),$(2),$($(1)_ARGS),$($(1)_DUT),$(BUILD)/test/$(1)/team/cache) \
+	  $(call file_args,$($(1)_FILES)) $(call check_sources,$(1)),$(2),$($(1)_ARGS),$($(1)_DUT),$(BUILD)/test/$(1)/team/cache) \
 	  2>&1 | tee $$$$dir/run.log || status=$$$$?; \
 	$$(call judge,$$$$dir,$(1) team seed $(2))
 
