@@ -1,0 +1,1 @@
+"""Transaction-level models, stimulus and checkers of Salakot-PSD."""
