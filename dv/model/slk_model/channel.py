@@ -453,6 +453,9 @@ def build_events(model):
         span = max(short_len, long_len)
         base = trigger["base"]
         flags = 0
+        if start + span - 1 >= len(model.prefix):
+            # Gates run past the end of the segment, so a reset abandons the event
+            continue
 
         short, sat_short = gate_integral(model.prefix, start, short_len, base)
         total, sat_total = gate_integral(model.prefix, start, long_len, base)

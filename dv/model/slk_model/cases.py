@@ -1,0 +1,668 @@
+"""Top-level test cases: python -m slk_model.cases <name> <outdir>."""
+
+import argparse
+import json
+import os
+import sys
+
+import numpy as np
+
+from . import channel as channel_model
+from . import files
+from . import generator as gen
+from . import spec
+
+RATE_PER_SAMPLE = 1e6 * gen.SAMPLE_NS * 1e-9
+FRACTION_TABLE_FILE = os.path.join(os.path.dirname(__file__), "..", "..", "tests", "cases",
+                                   "fraction_table_2ns.txt")
+ALL_CHANNELS = (1 << spec.NUM_CHANNELS) - 1
+
+
+def log(text):
+    print(f"cases: {text}", flush=True)
+
+
+def load_fraction_table(path=FRACTION_TABLE_FILE):
+    values = []
+    with open(path) as handle:
+        for line in handle:
+            line = line.split("#", 1)[0].strip()
+            if line:
+                values.append(int(line, 0))
+    if len(values) != 64:
+        raise ValueError(f"{path}: expected 64 entries")
+    return values
+
+
+def class_thresholds(bin_value, variant=0):
+    """LOW and HIGH of one bin; the ambiguous band narrows with energy."""
+    gamma_ratio, neutron_ratio = 0.05, 0.19
+    middle = (gamma_ratio + neutron_ratio) / 2 + 0.004 * variant
+    half = max(0.004, 0.05 - 0.002 * bin_value)
+    low = int(round((middle - half) * 65536))
+    high = int(round((middle + half) * 65536))
+    return low, high
+
+
+class Case:
+    """Stimulus, commands and metadata of one case."""
+
+    def __init__(self, name, length, seed, channels=spec.NUM_CHANNELS, noise=4.0):
+        self.name = name
+        self.stim = gen.Stimulus(length, seed, noise=noise)
+        self.cmds = files.CommandWriter()
+        self.meta = {"name": name, "seed": seed, "length": length}
+        self.length = length
+
+    # Setup steps
+    def configure(self, channel, config):
+        for offset, word in spec.config_words(config):
+            self.cmds.write(spec.channel_address(channel, offset), word)
+
+    def apply(self, mask):
+        self.cmds.write(spec.REG_APPLY, mask)
+
+    def load_thresholds(self, channels, variant=0):
+        for ch in channels:
+            for bin_value in range(32):
+                low, high = class_thresholds(bin_value, variant)
+                self.cmds.write(spec.REG_THRESHOLD + 4 * (32 * ch + bin_value), low | high << 16)
+
+    def swap(self):
+        self.cmds.write(spec.REG_COMMAND, spec.COMMAND_SWAP)
+
+    def load_fraction_table(self, table):
+        for index, value in enumerate(table):
+            self.cmds.write(spec.REG_FRACTION_TABLE + 4 * index, value)
+
+    def start(self, channels, thresholds=True, run=True):
+        mask = sum(1 << ch for ch in channels)
+        self.cmds.at(4).write(spec.REG_ENABLE, mask)
+        if thresholds:
+            self.load_thresholds(channels)
+            self.swap()
+        if run:
+            self.cmds.write(spec.REG_CONTROL, 1)
+
+    def snapshot_reads(self, channels, clear=False):
+        self.cmds.write(spec.REG_COMMAND, spec.COMMAND_SNAPSHOT_CLEAR if clear else spec.COMMAND_SNAPSHOT)
+        self.cmds.read_log(spec.REG_SNAP_NOW_LO)
+        self.cmds.read_log(spec.REG_SNAP_NOW_HI)
+        for ch in channels:
+            for offset in sorted(spec.COUNTER_OFFSETS.values()):
+                self.cmds.read_log(spec.channel_address(ch, offset))
+
+    def finish(self, channels, at):
+        self.cmds.at(at)
+        self.cmds.write(spec.REG_CONTROL, 0)
+        self.cmds.wait(1200)
+        self.cmds.read_log(spec.REG_STATUS)
+        self.snapshot_reads(channels)
+        self.cmds.end()
+
+    def save(self, outdir):
+        os.makedirs(outdir, exist_ok=True)
+        data, valid, over = self.stim.lanes_words()
+        files.write_stim(os.path.join(outdir, "stim.hex"), data, valid, over)
+        self.cmds.save(os.path.join(outdir, "cmds.txt"))
+        files.write_truth(os.path.join(outdir, "truth.json"), self.stim.truth())
+        self.meta["end"] = self.cmds.clock
+        with open(os.path.join(outdir, "case.json"), "w") as handle:
+            json.dump(self.meta, handle, indent=1)
+        log(f"{self.name}: {self.length} stimulus lines, {len(self.cmds.lines)} commands, "
+            f"{len(self.stim.truth())} pulses, END at clock {self.cmds.clock}")
+
+
+def log_uniform(rng, low, high):
+    return float(np.exp(rng.uniform(np.log(low), np.log(high))))
+
+
+def isolated_train(case, channels, start, stop, spacing, amplitude_range, rng, kinds=(gen.GAMMA, gen.NEUTRON)):
+    for ch in channels:
+        time = start + rng.uniform(0, spacing)
+        while time < stop:
+            kind = kinds[int(rng.integers(len(kinds)))]
+            case.stim.pulse(ch, time, log_uniform(rng, *amplitude_range), kind)
+            time += spacing * rng.uniform(0.8, 1.2)
+
+
+# Cases
+def case_basic(seed):
+    case = Case("basic", 24000, seed)
+    channels = (0, 1, 2, 5)
+    rng = np.random.default_rng(seed)
+    case.cmds.at(4).write(spec.REG_ENABLE, sum(1 << ch for ch in channels))
+    case.cmds.write(spec.REG_CONTROL, 1)
+    isolated_train(case, channels, 3000, 21000, 1500, (200, 8000), rng)
+    # Classes stay invalid until the table is loaded and swapped
+    case.cmds.at(9000)
+    case.load_thresholds(channels)
+    case.swap()
+    case.cmds.read_log(spec.REG_STATUS)
+    case.finish(channels, 22500)
+    return case
+
+
+def rate_case(name, seed, stall=False):
+    length = 70000
+    case = Case(name, length, seed)
+    channels = range(spec.NUM_CHANNELS)
+    case.start(channels)
+    case.cmds.ready(50 if not stall else 100)
+    for ch in channels:
+        case.stim.poisson(ch, 3500, length - 2500, RATE_PER_SAMPLE, (100, 8000))
+    if stall:
+        case.cmds.at(20000).ready(0)
+        case.cmds.at(45000).ready(100)
+    case.finish(channels, length - 1500)
+    return case
+
+
+def case_rate(seed):
+    return rate_case("rate", seed)
+
+
+def case_stall(seed):
+    return rate_case("stall", seed, stall=True)
+
+
+def case_pileup_pairs(seed):
+    length = 100000
+    case = Case("pileup_pairs", length, seed)
+    channels = range(spec.NUM_CHANNELS)
+    rng = np.random.default_rng(seed)
+    case.start(channels)
+    for ch in channels:
+        time = 3500 + rng.uniform(0, 500)
+        while time < length - 3000:
+            larger = log_uniform(rng, 500, 8000)
+            ratio = log_uniform(rng, 1, 10)
+            first, second = (larger, larger / ratio) if rng.uniform() < 0.5 else (larger / ratio, larger)
+            separation = rng.uniform(20.0, 200 * gen.SAMPLE_NS)
+            kinds = (gen.GAMMA if rng.uniform() < 0.5 else gen.NEUTRON,
+                     gen.GAMMA if rng.uniform() < 0.5 else gen.NEUTRON)
+            case.stim.pair(ch, time, first, second, separation, kinds)
+            time += 1500 + rng.uniform(0, 300)
+    case.finish(channels, length - 1500)
+    return case
+
+
+def case_pileup_single(seed):
+    length = 100000
+    case = Case("pileup_single", length, seed)
+    channels = range(spec.NUM_CHANNELS)
+    rng = np.random.default_rng(seed)
+    case.start(channels)
+    isolated_train(case, channels, 3500, length - 3000, 1400, (100, 8000), rng)
+    case.finish(channels, length - 1500)
+    return case
+
+
+def case_timing(seed):
+    half = 60000
+    length = 2 * half
+    case = Case("timing", length, seed)
+    channels = range(spec.NUM_CHANNELS)
+    rng = np.random.default_rng(seed)
+    table = load_fraction_table()
+    case.load_fraction_table(table)
+    case.start(channels)
+    for ch in channels:
+        time = 3500 + rng.uniform(0, 400)
+        while time < half - 2500:
+            amplitude = log_uniform(rng, 500, 8000)
+            kind = gen.GAMMA if rng.uniform() < 0.5 else gen.NEUTRON
+            phase = rng.uniform()
+            case.stim.pulse(ch, np.floor(time) + phase, amplitude, kind)
+            case.stim.pulse(ch, np.floor(time) + half + phase, amplitude, kind)
+            time += 800 + rng.uniform(0, 200)
+    # Second half with the identity table
+    case.cmds.at(half - 1800).write(spec.REG_CONTROL, 0)
+    case.cmds.wait(900)
+    case.load_fraction_table(range(64))
+    case.cmds.write(spec.REG_CONTROL, 1)
+    case.meta["identity_from"] = half - 1000
+    case.finish(channels, length - 1500)
+    return case
+
+
+def case_class_agreement(seed):
+    length = 120000
+    case = Case("class_agreement", length, seed)
+    channels = range(spec.NUM_CHANNELS)
+    rng = np.random.default_rng(seed)
+    case.start(channels)
+    isolated_train(case, channels, 3500, length - 3000, 1000, (100, 8000), rng)
+    case.finish(channels, length - 1500)
+    return case
+
+
+def first_onset(lane_data, config, start, enable_at=4):
+    """Onset and gate start of the first trigger at or after start, from the channel model."""
+    length = len(lane_data)
+    inputs = channel_model.ChannelInputs(length)
+    inputs.shadow = [(0, config)]
+    inputs.apply_requests = [0]
+    inputs.enable = [t >= enable_at for t in range(length)]
+    inputs.run = [True] * length
+    model = channel_model.ChannelModel(0, lane_data, [True] * length, [False] * length, inputs).run()
+    for trigger in model.triggers:
+        if trigger["onset"] >= start:
+            return trigger
+    return None
+
+
+def case_gate_edges(seed):
+    length = 40000
+    case = Case("gate_edges", length, seed, noise=2.0)
+    rng = np.random.default_rng(seed)
+    late = spec.default_config()
+    late["holdoff"] = 16
+    late["pre"] = 32
+    channels = (0, 1, 2, 3)
+    # Channels 0 and 1 keep the default gates, channels 2 and 3 reach back with PRE 32
+    for ch in (2, 3):
+        case.configure(ch, late)
+    case.apply(0xC)
+    case.start(channels)
+    for ch in channels:
+        config = late if ch >= 2 else spec.default_config()
+        lane = case.stim.lanes[ch]
+        time = 3500.0
+        offsets = (-1, 0, 1)
+        edges = ("end", "start")
+        for edge in edges:
+            for offset in offsets:
+                amplitude = log_uniform(rng, 1000, 6000)
+                lane.add_pulse(time + rng.uniform(), amplitude, gen.GAMMA)
+                data, _valid, _over = lane.quantize()
+                first = first_onset(data.tolist(), config, int(time) - 5)
+                if edge == "end":
+                    target = first["gate_start"] + config["long"] - 1 + offset
+                    second_arrival = float(target) - 1.0
+                else:
+                    # Earlier pulse onset at the later event's gate start
+                    second_arrival = first["onset"] + config["pre"] + 0.5
+                    target = None
+                for _attempt in range(6):
+                    trial = gen.Lane(length, lane.baseline, lane.noise, np.random.default_rng([seed, ch]))
+                    trial.analog = lane.analog.copy()
+                    trial.add_pulse(second_arrival, amplitude * 0.5, gen.GAMMA)
+                    data, _valid, _over = trial.quantize()
+                    second = first_onset(data.tolist(), config, first["end"] + 1)
+                    if second is None:
+                        second_arrival += 1.0
+                        continue
+                    if edge == "end":
+                        error = second["onset"] - target
+                    else:
+                        error = (second["gate_start"]) - (first["onset"] - offset)
+                    if error == 0:
+                        break
+                    second_arrival -= error
+                lane.add_pulse(second_arrival, amplitude * 0.5, gen.GAMMA)
+                time += 1500
+    case.finish(channels, length - 1500)
+    return case
+
+
+def case_overrange_stuck(seed):
+    length = 80000
+    case = Case("overrange_stuck", length, seed)
+    channels = (0, 1, 2, 3)
+    rng = np.random.default_rng(seed)
+    case.start(channels)
+    isolated_train(case, channels, 3500, length - 3000, 1200, (300, 20000), rng)
+    case.stim.lanes[1].stuck = (2, 1)
+    case.stim.lanes[2].stuck = (4, 0)
+    for start in range(5000, length - 5000, 4000):
+        case.stim.lanes[0].set_over_range(start + int(rng.integers(0, 2000)), int(rng.integers(1, 40)))
+        case.stim.lanes[3].set_missing(start + int(rng.integers(0, 2000)), int(rng.integers(1, 30)))
+    case.cmds.at(66000)
+    for ch in channels:
+        case.cmds.read_log(spec.channel_address(ch, spec.CH_STUCK))
+    case.cmds.write(spec.channel_address(1, spec.CH_STUCK), 0x3FFF3FFF)
+    case.cmds.write(spec.channel_address(2, spec.CH_STUCK), 0x00000010, 0x1)
+    case.cmds.read_log(spec.channel_address(1, spec.CH_STUCK))
+    case.cmds.read_log(spec.channel_address(2, spec.CH_STUCK))
+    case.finish(channels, length - 1500)
+    return case
+
+
+def case_undershoot(seed):
+    length = 40000
+    case = Case("undershoot", length, seed)
+    channels = (0, 1, 2, 3)
+    rng = np.random.default_rng(seed)
+    config = spec.default_config()
+    config["tail_window"] = 300
+    for ch in channels:
+        case.configure(ch, config)
+    case.apply(0xF)
+    case.start(channels)
+    for ch in channels:
+        time = 3500.0
+        while time < length - 4000:
+            big = log_uniform(rng, 4000, 12000)
+            case.stim.pulse(ch, time + rng.uniform(), big, gen.GAMMA, undershoot=1.0)
+            delay = rng.uniform(40, 600)
+            case.stim.pulse(ch, time + delay, log_uniform(rng, 200, 3000),
+                            gen.NEUTRON if rng.uniform() < 0.5 else gen.GAMMA, undershoot=1.0)
+            time += 2500
+    case.finish(channels, length - 1500)
+    return case
+
+
+def case_tables_under_traffic(seed):
+    length = 60000
+    case = Case("tables_under_traffic", length, seed)
+    channels = range(spec.NUM_CHANNELS)
+    case.start(channels)
+    for ch in channels:
+        case.stim.poisson(ch, 3500, length - 2500, RATE_PER_SAMPLE, (100, 8000))
+    case.cmds.at(5000)
+    case.load_thresholds(channels, variant=3)
+    case.swap()
+    case.cmds.wait(2000)
+    case.load_thresholds(channels, variant=-3)
+    case.swap()
+    case.swap()
+    case.swap()
+    case.finish(channels, length - 1500)
+    return case
+
+
+def case_same_clock(seed):
+    length = 20000
+    case = Case("same_clock", length, seed)
+    channels = range(spec.NUM_CHANNELS)
+    rng = np.random.default_rng(seed)
+    case.start(channels)
+    for round_index in range(8):
+        arrival = 4000 + 1500 * round_index + 0.37
+        for ch in channels:
+            case.stim.pulse(ch, arrival, log_uniform(rng, 2000, 6000),
+                            gen.GAMMA if (ch + round_index) % 2 else gen.NEUTRON)
+    case.finish(channels, length - 1500)
+    return case
+
+
+def case_reset_mid_traffic(seed):
+    length = 30000
+    case = Case("reset_mid_traffic", length, seed)
+    channels = (0, 1, 2, 3)
+    case.start(channels)
+    case.cmds.ready(100)
+    for ch in channels:
+        case.stim.poisson(ch, 3500, length - 2500, RATE_PER_SAMPLE, (200, 8000))
+    case.cmds.at(15000).reset(10)
+    # First clock after reset: an access and sample 0 at once
+    case.cmds.read(spec.REG_ID, spec.ID_VALUE)
+    case.cmds.read(spec.REG_CONTROL, 0)
+    case.start(channels)
+    case.finish(channels, length - 1500)
+    return case
+
+
+def case_sync(seed):
+    length = 60000
+    case = Case("sync", length, seed)
+    channels = (0, 1, 2, 3)
+    case.start(channels, run=False)
+    case.cmds.read(spec.REG_STATUS, spec.STATUS_BANK_VALID | spec.STATUS_ACTIVE_BANK | spec.STATUS_IDLE,
+                   0x3F)
+    # Load while stopped and idle
+    case.cmds.write(spec.REG_SYNC_VALUE_LO, 0x12345678)
+    case.cmds.write(spec.REG_SYNC_VALUE_HI, 0x9ABC)
+    case.cmds.write(spec.REG_COMMAND, spec.COMMAND_SYNC_ARM)
+    case.cmds.read(spec.REG_STATUS, spec.STATUS_SYNC_ARMED, spec.STATUS_SYNC_ARMED)
+    case.cmds.at(3000).sync()
+    case.cmds.read_log(spec.REG_STATUS)
+    case.cmds.write(spec.REG_COMMAND, spec.COMMAND_SNAPSHOT)
+    case.cmds.read_log(spec.REG_SNAP_NOW_LO)
+    case.cmds.read_log(spec.REG_SNAP_NOW_HI)
+    case.cmds.write(spec.REG_STATUS, spec.STATUS_SYNC_LOADED)
+    case.cmds.read_log(spec.REG_STATUS)
+    # Sync while running is missed
+    case.cmds.write(spec.REG_CONTROL, 1)
+    for ch in channels:
+        case.stim.poisson(ch, 3600, 20000, RATE_PER_SAMPLE, (200, 8000))
+    case.cmds.at(10000).write(spec.REG_COMMAND, spec.COMMAND_SYNC_ARM)
+    case.cmds.sync()
+    case.cmds.read_log(spec.REG_STATUS)
+    case.cmds.write(spec.REG_STATUS, spec.STATUS_SYNC_MISSED)
+    # Load just below the 48-bit wrap and run across it
+    case.cmds.at(21000).write(spec.REG_CONTROL, 0)
+    near_wrap = (1 << 48) - 15000
+    case.cmds.at(23000).write(spec.REG_SYNC_VALUE_LO, near_wrap & 0xFFFFFFFF)
+    case.cmds.write(spec.REG_SYNC_VALUE_HI, near_wrap >> 32)
+    case.cmds.write(spec.REG_COMMAND, spec.COMMAND_SYNC_ARM)
+    case.cmds.sync()
+    case.cmds.read_log(spec.REG_STATUS)
+    case.cmds.write(spec.REG_CONTROL, 1)
+    for ch in channels:
+        case.stim.poisson(ch, 24000, length - 2500, RATE_PER_SAMPLE, (200, 8000))
+    case.finish(channels, length - 1500)
+    return case
+
+
+def case_apply_under_traffic(seed):
+    length = 50000
+    case = Case("apply_under_traffic", length, seed)
+    channels = (0, 1, 2, 3)
+    case.start(channels)
+    applies = [(8000, 0x1), (16000, 0x2), (24000, 0xC), (32000, 0xF)]
+    quiet = []
+    for when, _mask in applies:
+        quiet.append((when, when + 500))
+    for ch in channels:
+        case.stim.poisson(ch, 3500, length - 2500, RATE_PER_SAMPLE * 2, (200, 8000),
+                          keep=lambda t: not any(low <= t <= high for low, high in quiet))
+        case.stim.pulse(ch, 7900 - 7 * ch + 0.5, 3000, gen.GAMMA)
+    variants = []
+    for index in range(4):
+        config = spec.default_config()
+        config["short"] = 12 + 4 * index
+        config["long"] = 150 + 30 * index
+        config["pre"] = 4 + 2 * index
+        config["threshold"] = 40 + 10 * index
+        config["tail"] = 16 + index
+        variants.append(config)
+    for index, (when, mask) in enumerate(applies):
+        case.cmds.at(when - 40 * bin(mask).count("1") * 9)
+        for ch in channels:
+            if mask >> ch & 1:
+                case.configure(ch, variants[index])
+        case.cmds.at(when - 4).write(spec.REG_APPLY, mask)
+        case.cmds.read_log(spec.REG_APPLY)
+        case.cmds.wait(300)
+        case.cmds.read_log(spec.REG_APPLY)
+        for ch in channels:
+            if mask >> ch & 1:
+                case.cmds.read_log(spec.channel_address(ch, spec.ACTIVE_OFFSET + 0x0C))
+    case.finish(channels, length - 1500)
+    return case
+
+
+def case_snapshot_clear(seed):
+    length = 60000
+    case = Case("snapshot_clear", length, seed)
+    channels = range(spec.NUM_CHANNELS)
+    case.start(channels)
+    for ch in channels:
+        case.stim.poisson(ch, 3500, length - 2500, RATE_PER_SAMPLE, (100, 8000))
+    for when in (10000, 25000, 40000):
+        case.cmds.at(when)
+        case.snapshot_reads(channels, clear=True)
+    case.finish(channels, length - 1500)
+    return case
+
+
+def case_registers(seed):
+    length = 8000
+    case = Case("registers", length, seed)
+    cmds = case.cmds
+    rng = np.random.default_rng(seed)
+    cmds.at(0).read(spec.REG_ID, spec.ID_VALUE)
+    cmds.read(spec.REG_VERSION, spec.VERSION_VALUE)
+    cmds.read(spec.REG_CONTROL, 0)
+    cmds.read(spec.REG_ENABLE, 0)
+    cmds.read(spec.REG_APPLY, 0)
+    cmds.read(spec.REG_COMMAND, 0)
+    cmds.read(spec.REG_STATUS, spec.STATUS_IDLE, 0x3F)
+    cmds.read(spec.REG_BIN_BASE, spec.BIN_BASE_RESET)
+    for address in (spec.REG_SYNC_VALUE_LO, spec.REG_SYNC_VALUE_HI, spec.REG_SNAP_NOW_LO, spec.REG_SNAP_NOW_HI):
+        cmds.read(address, 0)
+    for index in range(64):
+        cmds.read(spec.REG_FRACTION_TABLE + 4 * index, index)
+    for ch in range(spec.NUM_CHANNELS):
+        for offset in sorted(spec.CHANNEL_FIELDS):
+            word = spec.pack_channel_register(offset, spec.default_config())
+            cmds.read(spec.channel_address(ch, offset), word)
+            cmds.read(spec.channel_address(ch, spec.ACTIVE_OFFSET + offset), word)
+        cmds.read(spec.channel_address(ch, spec.CH_STUCK), 0)
+        for offset in sorted(spec.COUNTER_OFFSETS.values()):
+            cmds.read(spec.channel_address(ch, offset), 0)
+        cmds.read_log(spec.channel_address(ch, spec.CH_CHANNEL_STATUS))
+    # Errors: unmapped, misaligned, read-only and threshold strobes
+    for address in (0x0030, 0x00FC, 0x0200, 0x07FC, 0x1024, 0x1064, 0x1090, 0x10DC, 0x10FC, 0x2000, 0xFFFC):
+        cmds.read_error(address)
+        cmds.write_error(address, 0xFFFFFFFF)
+    for address in (0x0001, 0x0002, 0x0003, 0x1005, 0x0806):
+        cmds.read_error(address)
+        cmds.write_error(address, 0x1)
+    for address in (spec.REG_ID, spec.REG_VERSION, spec.REG_SNAP_NOW_LO, spec.REG_SNAP_NOW_HI,
+                    spec.channel_address(3, 0x44), spec.channel_address(3, spec.CH_BASELINE_STATUS),
+                    spec.channel_address(3, spec.CH_NOISE_STATUS), spec.channel_address(3, spec.CH_CHANNEL_STATUS),
+                    spec.channel_address(3, 0xA0), spec.channel_address(15, 0xD8)):
+        cmds.write_error(address, 0x5A5A5A5A)
+    cmds.read(spec.REG_ID, spec.ID_VALUE)
+    for strobe in (0x1, 0x3, 0x7, 0x8, 0x0):
+        cmds.write_error(spec.REG_THRESHOLD + 4 * 17, 0x12345678, strobe)
+    # Field clamps and strobes
+    cmds.write(spec.REG_BIN_BASE, 31)
+    cmds.read(spec.REG_BIN_BASE, spec.BIN_BASE_MAX)
+    cmds.write(spec.REG_BIN_BASE, 5, 0x0)
+    cmds.read(spec.REG_BIN_BASE, spec.BIN_BASE_MAX)
+    cmds.write(spec.REG_BIN_BASE, 0xFFFFFF03, 0x1)
+    cmds.read(spec.REG_BIN_BASE, 3)
+    address = spec.channel_address(4, 0x04)
+    cmds.write(address, 0x00000000)
+    cmds.read(address, 0x00110001)
+    cmds.write(address, 0xFFFFFFFF, 0x2)
+    cmds.read(address, 0x00113F01)
+    cmds.write(address, 0xAB000000, 0x8)
+    cmds.read(address, 0xAB113F01)
+    cmds.write(spec.channel_address(4, 0x08), 0xFFFFFFFF)
+    cmds.read(spec.channel_address(4, 0x08), 0x03FF000F)
+    cmds.write(spec.channel_address(4, 0x08), 0x00000000)
+    cmds.read(spec.channel_address(4, 0x08), 0x00100001)
+    cmds.write(spec.channel_address(4, 0x0C), 0xFFFFFFFF)
+    cmds.read(spec.channel_address(4, 0x0C), 0x01000020)
+    cmds.write(spec.channel_address(4, 0x10), 0xFFFFFFFF)
+    cmds.read(spec.channel_address(4, 0x10), 0x010000FF)
+    cmds.write(spec.channel_address(4, 0x10), 0x0)
+    cmds.read(spec.channel_address(4, 0x10), 0x00010000)
+    cmds.write(spec.channel_address(4, 0x14), 0xFFFFFFFF)
+    cmds.read(spec.channel_address(4, 0x14), 0x3FFF000F)
+    cmds.write(spec.channel_address(4, 0x1C), 0x0)
+    cmds.read(spec.channel_address(4, 0x1C), 0x00000001)
+    cmds.write(spec.channel_address(4, 0x1C), 0xFFFFFFFF)
+    cmds.read(spec.channel_address(4, 0x1C), 0x0000FF08)
+    cmds.write(spec.channel_address(4, 0x20), 0xFFFFFFFF)
+    cmds.read(spec.channel_address(4, 0x20), 0x00000FFF)
+    cmds.write(spec.channel_address(4, 0x00), 0xFFFFFFFF)
+    cmds.read(spec.channel_address(4, 0x00), 0x1)
+    # Active copy only after APPLY, W1S pending bit
+    cmds.read(spec.channel_address(4, 0x44), spec.pack_channel_register(0x04, spec.default_config()))
+    cmds.write(spec.REG_APPLY, 0x10)
+    cmds.read_log(spec.REG_APPLY)
+    cmds.read(spec.channel_address(4, 0x44), 0xAB113F01)
+    cmds.read(spec.channel_address(4, 0x40), 0x1)
+    cmds.read(spec.REG_APPLY, 0)
+    # ENABLE, RUN and the fraction table
+    cmds.write(spec.REG_ENABLE, 0xFFFFFFFF)
+    cmds.read(spec.REG_ENABLE, ALL_CHANNELS)
+    cmds.write(spec.REG_ENABLE, 0x0000A5A5, 0x1)
+    cmds.read(spec.REG_ENABLE, 0xFFA5)
+    cmds.write(spec.REG_CONTROL, 0xFFFFFFFF)
+    cmds.read(spec.REG_CONTROL, 1)
+    cmds.write(spec.REG_CONTROL, 0)
+    cmds.write(spec.REG_FRACTION_TABLE + 4 * 9, 0xFFFFFFC5)
+    cmds.read(spec.REG_FRACTION_TABLE + 4 * 9, 0x05)
+    cmds.write(spec.REG_FRACTION_TABLE + 4 * 9, 9)
+    cmds.write(spec.REG_SYNC_VALUE_HI, 0xFFFFFFFF)
+    cmds.read(spec.REG_SYNC_VALUE_HI, 0xFFFF)
+    cmds.write(spec.REG_SYNC_VALUE_LO, 0xDEADBEEF, 0x5)
+    cmds.read(spec.REG_SYNC_VALUE_LO, 0x00AD00EF)
+    # Threshold window reaches the inactive bank, SWAP and STATUS
+    words = [int(rng.integers(0, 1 << 32)) for _ in range(4)]
+    for index, word in enumerate(words):
+        cmds.write(spec.REG_THRESHOLD + 4 * (100 + index), word)
+    for index, word in enumerate(words):
+        cmds.read(spec.REG_THRESHOLD + 4 * (100 + index), word)
+    cmds.read(spec.REG_STATUS, spec.STATUS_IDLE, 0x3F)
+    cmds.write(spec.REG_COMMAND, spec.COMMAND_SWAP)
+    cmds.read(spec.REG_STATUS, spec.STATUS_IDLE | spec.STATUS_BANK_VALID | spec.STATUS_ACTIVE_BANK, 0x3F)
+    cmds.write(spec.REG_THRESHOLD + 4 * 100, 0x11112222)
+    cmds.read(spec.REG_THRESHOLD + 4 * 100, 0x11112222)
+    cmds.write(spec.REG_COMMAND, spec.COMMAND_SWAP)
+    cmds.read(spec.REG_STATUS, spec.STATUS_IDLE | spec.STATUS_BANK_VALID, 0x3F)
+    cmds.read(spec.REG_THRESHOLD + 4 * 101, words[1])
+    cmds.write(spec.REG_STATUS, 0x3F)
+    cmds.write(spec.REG_STATUS, 0x3F, 0x0)
+    cmds.read(spec.REG_STATUS, spec.STATUS_IDLE | spec.STATUS_BANK_VALID, 0x3F)
+    cmds.write(spec.REG_COMMAND, spec.COMMAND_SYNC_ARM)
+    cmds.read(spec.REG_STATUS, spec.STATUS_IDLE | spec.STATUS_BANK_VALID | spec.STATUS_SYNC_ARMED, 0x3F)
+    cmds.read(spec.REG_COMMAND, 0)
+    cmds.write(spec.REG_COMMAND, spec.COMMAND_SNAPSHOT)
+    cmds.read_log(spec.REG_SNAP_NOW_LO)
+    cmds.read(spec.REG_SNAP_NOW_HI, 0)
+    # Unused channels read clamped active values after ENABLE with polarity
+    cmds.read_log(spec.channel_address(4, spec.CH_CHANNEL_STATUS))
+    cmds.read_log(spec.channel_address(4, spec.CH_BASELINE_STATUS))
+    cmds.read_log(spec.channel_address(4, spec.CH_NOISE_STATUS))
+    cmds.write(spec.REG_ENABLE, 0)
+    cmds.end()
+    return case
+
+
+CASES = {
+    "basic": case_basic, "rate": case_rate, "stall": case_stall,
+    "pileup_pairs": case_pileup_pairs, "pileup_single": case_pileup_single,
+    "timing": case_timing, "class_agreement": case_class_agreement, "gate_edges": case_gate_edges,
+    "overrange_stuck": case_overrange_stuck, "undershoot": case_undershoot,
+    "tables_under_traffic": case_tables_under_traffic, "same_clock": case_same_clock,
+    "reset_mid_traffic": case_reset_mid_traffic, "sync": case_sync,
+    "apply_under_traffic": case_apply_under_traffic, "snapshot_clear": case_snapshot_clear,
+    "registers": case_registers,
+}
+MEASUREMENT_CASES = ("pileup_pairs", "pileup_single", "timing", "class_agreement")
+
+
+def build(name, outdir, seed=1):
+    if name not in CASES:
+        raise SystemExit(f"unknown case {name}; known: {' '.join(sorted(CASES))}")
+    log(f"building {name} (seed {seed}) in {outdir}")
+    case = CASES[name](seed)
+    case.save(outdir)
+    return case
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Write stim.hex and cmds.txt of a named case")
+    parser.add_argument("name", help="case name or 'list'")
+    parser.add_argument("outdir", nargs="?")
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args(argv)
+    if args.name == "list":
+        print(" ".join(sorted(CASES)))
+        return 0
+    if args.outdir is None:
+        parser.error("outdir is required")
+    build(args.name, args.outdir, args.seed)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,51 @@
+"""Stand-in for the testbench logs, made from the model itself, to exercise the checker."""
+
+import os
+import sys
+
+from . import block
+from . import check
+from . import files
+
+
+def emulate(casedir):
+    data, valid, over = files.read_stim(os.path.join(casedir, "stim.hex"))
+    commands = files.read_commands(os.path.join(casedir, "cmds.txt"))
+    model = block.BlockModel(data, valid, over, commands, verbose=False).run()
+    lines = []
+    for segment in model.segments:
+        segment.rtl_records = []
+        out = 0
+        for record in segment.records:
+            if record.get("class_unknown") and not segment.final:
+                continue
+            out = max(out + 4, record["ts_clock"] + block.spec.L_REL + 2)
+            if not segment.final and out >= segment.length:
+                break
+            record["out"] = out
+            lines.append(record)
+            segment.rtl_records.append(record)
+    files.write_records(os.path.join(casedir, "records.txt"), lines)
+    report = check.Report()
+    checker = check.Checker(casedir, report)
+    checker.model = model
+    with open(os.path.join(casedir, "apb.txt"), "w") as handle:
+        for segment in model.segments:
+            for start, op, args, _line in segment.reads:
+                address = args[0]
+                kind = block.decode(address)
+                value = 0
+                if kind is not None:
+                    expectation = checker.expect(segment, kind, start + 3, [], None)
+                    if expectation is not None:
+                        if expectation.kind == "exact":
+                            value = expectation.value & expectation.mask
+                        elif expectation.kind == "set":
+                            value = sorted(expectation.values)[0] & expectation.mask
+                        elif expectation.kind == "range":
+                            value = expectation.low
+                handle.write(f"{start + 3} {address:04x} {value:08x} {int(kind is None)}\n")
+
+
+if __name__ == "__main__":
+    emulate(sys.argv[1])

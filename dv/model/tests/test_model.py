@@ -1,0 +1,151 @@
+"""Self-tests of the model pieces."""
+
+import os
+import sys
+import unittest
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
+
+from slk_model import channel  # noqa: E402
+from slk_model import files  # noqa: E402
+from slk_model import generator  # noqa: E402
+from slk_model import processor  # noqa: E402
+from slk_model import spec  # noqa: E402
+
+
+class ProcessorTest(unittest.TestCase):
+    def test_reciprocal_is_18_bits(self):
+        self.assertEqual(len(processor.RECIPROCAL), 1024)
+        self.assertTrue(all(1 << 17 < value < 1 << 18 for value in processor.RECIPROCAL))
+        self.assertEqual(processor.RECIPROCAL[0], round(2 ** 29 / 2049))
+
+    def test_ratio_close_to_exact(self):
+        for total in (1, 3, 1000, 4097, 123456, spec.SUM_MAX):
+            for tail in (0, total // 3, total - 1):
+                value, invalid = processor.ratio(total, tail)
+                self.assertFalse(invalid)
+                self.assertLessEqual(abs(value - tail / total * 65536), 2 + 65536 / 2048)
+
+    def test_invalid_and_full_ratio(self):
+        self.assertEqual(processor.ratio(0, 5), (0, True))
+        self.assertEqual(processor.ratio(10, -1), (0, True))
+        self.assertEqual(processor.ratio(10, 10), (0xFFFF, False))
+
+    def test_bins(self):
+        self.assertEqual(processor.energy_bin(0, 8), 0)
+        self.assertEqual(processor.energy_bin(1 << 12, 8), 16)
+        self.assertEqual(processor.energy_bin(7 << 10, 8), 4 * (12 - 8) + 3)
+        self.assertEqual(processor.energy_bin(3, 0), 6)
+        self.assertEqual(processor.energy_bin(spec.SUM_MAX, 0), 31)
+
+    def test_class_order(self):
+        flags = spec.FLAG_SAT_TAIL
+        self.assertEqual(processor.classify(100, flags, 0, 10, True), spec.CLASS_INVALID)
+        self.assertEqual(processor.classify(100, 0, 0, 10, False), spec.CLASS_INVALID)
+        self.assertEqual(processor.classify(100, 0, 200, 100, True), spec.CLASS_NEUTRON)
+        self.assertEqual(processor.classify(99, 0, 100, 200, True), spec.CLASS_GAMMA)
+        self.assertEqual(processor.classify(150, 0, 100, 200, True), spec.CLASS_AMBIGUOUS)
+
+
+class ChannelPiecesTest(unittest.TestCase):
+    def test_raw_fraction(self):
+        self.assertEqual(channel.raw_fraction(1, 0), 63)
+        self.assertEqual(channel.raw_fraction(1, 1), 32)
+        self.assertEqual(channel.raw_fraction(1, 63), 1)
+
+    def test_gate_integral_rounds_once(self):
+        prefix = [100 * (t + 1) for t in range(20)]
+        value, saturated = channel.gate_integral(prefix, 5, 10, 100 << 10)
+        self.assertEqual((value, saturated), (0, False))
+        value, _ = channel.gate_integral(prefix, 5, 3, (100 << 10) + 43)
+        self.assertEqual(value, 4 * 300 - (3 * ((100 << 10) + 43) + 128) // 256)
+        self.assertEqual(channel.gate_integral(prefix, 5, 0, 0), (0, False))
+
+    def test_integral_saturates(self):
+        prefix = [16383 * (t + 1) for t in range(300)]
+        self.assertEqual(channel.gate_integral(prefix, 10, 256, 0), (spec.SUM_MAX, True))
+
+    def test_trigger_on_step(self):
+        x = [1000] * 40 + [1000 + 500] * 40
+        config = spec.default_config()
+        arm = {"onset": 40, "level": 1000, "config": config, "crossing": None}
+        outcome = None
+        for t in range(40, 60):
+            outcome = channel.step_arm(arm, t, x, x[t] - x[t - config["rise"]])
+            if outcome is not None:
+                break
+        self.assertEqual(outcome[0], 42)
+
+
+class ChannelRunTest(unittest.TestCase):
+    def test_isolated_pulse_gives_one_clean_record(self):
+        length = 6000
+        lane = generator.Lane(length, noise=2.0)
+        lane.add_pulse(3000.4, 3000, generator.GAMMA)
+        data, valid, over = lane.quantize()
+        inputs = channel.ChannelInputs(length)
+        inputs.enable = [t >= 4 for t in range(length)]
+        inputs.run = [True] * length
+        model = channel.ChannelModel(0, data.tolist(), valid.tolist(), over.tolist(), inputs).run()
+        events = channel.build_events(model)
+        self.assertEqual(len(events), 1)
+        event = events[0]
+        self.assertFalse(event["flags"] & (spec.FLAG_SECOND_TRIGGER | spec.FLAG_RIDING | spec.FLAG_BAD_SAMPLE | spec.FLAG_BASELINE_UNSETTLED))
+        self.assertAlmostEqual(model.baseline[2990] / 1024, 1000, delta=2)
+        self.assertIn(event["trigger"]["reference"], (3000, 3001, 3002))
+
+    def test_warmup_blocks_arming(self):
+        length = 2000
+        lane = generator.Lane(length, noise=1.0)
+        lane.add_pulse(300.0, 3000, generator.GAMMA)
+        data, valid, over = lane.quantize()
+        inputs = channel.ChannelInputs(length)
+        inputs.enable = [t >= 100 for t in range(length)]
+        inputs.run = [True] * length
+        model = channel.ChannelModel(0, data.tolist(), valid.tolist(), over.tolist(), inputs).run()
+        self.assertEqual(model.triggers, [])
+        self.assertTrue(model.warmup_flag[611] and not model.warmup_flag[612])
+
+
+class FormatTest(unittest.TestCase):
+    def test_record_round_trip(self):
+        record = {"ts": (5 << 48) | 123456, "frac": 33, "channel": 11, "ratio": 40000, "bin": 17,
+                  "class": 2, "bank": 1, "flags": 0x405, "short": -5, "tail": 8388607, "total": -8388608}
+        beat0, beat1 = spec.pack_record(record)
+        unpacked = spec.unpack_record(beat0, beat1)
+        for name in spec.RECORD_FIELDS:
+            self.assertEqual(unpacked[name], record[name])
+        self.assertEqual(unpacked["unused0"], 0)
+
+    def test_clamps(self):
+        config = spec.default_config()
+        spec.unpack_channel_register(0x0C, 0xFFFFFFFF, config)
+        self.assertEqual((config["pre"], config["short"]), (32, 256))
+        spec.unpack_channel_register(0x08, 0, config)
+        self.assertEqual((config["min_width"], config["holdoff"]), (1, 16))
+
+    def test_command_writer_clocks(self):
+        writer = files.CommandWriter()
+        writer.at(10).write(0x8, 1)
+        writer.read(0x0, 0)
+        writer.sync()
+        writer.end()
+        self.assertEqual(writer.lines[0].split()[0], "10")
+        self.assertEqual(writer.lines[1].split()[0], "14")
+        self.assertEqual(writer.lines[2].split()[0], "18")
+        self.assertEqual(writer.lines[3].split()[0], "26")
+
+
+class GeneratorTest(unittest.TestCase):
+    def test_rise_time(self):
+        for kind in (generator.GAMMA, generator.NEUTRON):
+            self.assertAlmostEqual(generator.shape(kind).rise_ns(), 2.0, delta=0.05)
+
+    def test_slow_fraction_orders_tail(self):
+        gamma = generator.shape(generator.GAMMA).values
+        neutron = generator.shape(generator.NEUTRON).values
+        self.assertGreater(neutron[-20000:].sum(), gamma[-20000:].sum())
+
+
+if __name__ == "__main__":
+    unittest.main()
