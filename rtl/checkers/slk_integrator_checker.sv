@@ -26,7 +26,7 @@ module slk_integrator_checker
     input slk_tick_t                  candidate_distance
 );
 
-  localparam int unsigned RING_W = 4;
+  localparam int unsigned RING_W = POINTER_W;
   localparam int unsigned RING = 1 << RING_W;
   localparam int unsigned READS = 4;
   localparam int unsigned READ_COUNT_W = 3;
@@ -80,7 +80,7 @@ module slk_integrator_checker
   assert property (@(posedge clk) disable iff (!rst_n) lost == (trigger_valid && queue_full))
   else $error("slk_integrator: trigger lost while the queue has room");
 
-  assert property (@(posedge clk) disable iff (!rst_n) ring_count == RING_W'(held))
+  assert property (@(posedge clk) disable iff (!rst_n) ring_count == held)
   else $error("slk_integrator: %0d events held, %0d accepted and not sent", held, ring_count);
 
   // Events leave once each and in trigger order
