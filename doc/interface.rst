@@ -227,17 +227,28 @@ If sample *t* is a *seed sample* (below), then *B* = *X(t)*, the settle count
 *U* and both excursion timers are set to 0, and nothing else happens for that
 sample. Otherwise, if the sample is not busy and *inside* holds:
 
-* *B* = *B* - floor(*B* / 2\ :sup:`k`) + floor(*X(t)* / 2\ :sup:`k`);
+* *B* = *B* + floor(*D* / 2\ :sup:`k` + 1/2), that is, *D* / 2\ :sup:`k`
+  rounded half up (for *k* = 0 this sets *B* = *X(t)*);
 * *A* = *A* - floor(*A* / 256) + floor(\|*D*\| / 256);
 * *U* = min(*U* + 1, 2\ :sup:`18` - 1).
 
-*A* is the noise accumulator (unsigned Q14.10, 0 after reset and never
-re-seeded). The noise estimate is *N* = *A* + floor(*A* / 4), which is 1.25
+*A* is the noise accumulator (unsigned Q14.10, never re-seeded). The noise
+estimate is *N* = min(*A* + floor(*A* / 4), 2\ :sup:`24` - 1), which is 1.25
 times the mean absolute deviation of quiet samples, close to the rms for
-Gaussian noise. The baseline is *settled* when *U* >= 2\ :sup:`k+2`.
+Gaussian noise. Rounding the baseline step half up keeps the baseline free of
+the bias that a plain floor would give, which would otherwise shift the tail
+integral of every event.
 
-Seed samples are the first evaluated sample of each warm-up and the first
-evaluated, non-busy sample after a re-seed is requested.
+The baseline is *settled* when *U* >= 2\ :sup:`k+2`. This test is made again
+on every evaluated sample, busy or not, with that sample's *k*, and a seed
+sample clears it.
+
+After reset *B*, *A*, *U* and both excursion timers are 0. The conditioner runs
+on every sample from reset on, whether or not the channel is enabled.
+
+Seed samples are the first evaluated sample of each warm-up (busy or not) and
+every evaluated, non-busy sample at which the excursion timer *E*, as it stood
+before that sample, is at least 16 ``EXC_TIME`` with ``EXC_TIME`` not 0.
 
 Excursion and re-seed
 ~~~~~~~~~~~~~~~~~~~~~
@@ -251,8 +262,9 @@ The excursion timer *E* counts samples outside the window, and the run counter
 
 A trigger does not restart *E*. Busy samples pause both timers, so a DC step
 on a busy channel is still found. With *T* = ``EXC_TIME`` not 0, the channel
-shows ``EXCURSION`` while *E* >= *T*, and when *E* reaches 16 *T* a re-seed is
-requested. ``EXC_TIME`` = 0 turns both off. Timers count evaluated samples, so
+shows ``EXCURSION`` while *E* >= *T*, and once *E* reaches 16 *T* the next
+evaluated, non-busy sample re-seeds the baseline. ``EXC_TIME`` = 0 turns both
+off. Timers count evaluated samples, so
 one count is two clocks.
 
 Stuck bits
@@ -261,7 +273,8 @@ Stuck bits
 The raw lane code is watched over fixed windows of 2\ :sup:`16` clocks
 (clocks *j* 2\ :sup:`16` to (*j* + 1) 2\ :sup:`16` - 1 after reset). Within a
 window, a bit has *toggled* when it differs between two consecutive valid
-samples. At the end of a window, bit *b* (0 to 12) is reported stuck when it
+samples that both lie inside the window (a missing sample is skipped, and the
+monitor runs whether or not the channel is enabled). At the end of a window, bit *b* (0 to 12) is reported stuck when it
 has not toggled but some bit above it has. It is reported stuck-at-0 or
 stuck-at-1 according to its value in the last valid sample of the window.
 Stuck bits are sticky in ``STUCK`` until software clears them. While any
@@ -274,7 +287,8 @@ Warm-up
 ~~~~~~~
 
 A channel is in warm-up for 512 clocks after its ``ENABLE`` bit goes from 0
-to 1, and for 512 clocks after a polarity change is applied. Warm-up covers
+to 1 (whatever ``RUN`` is), and for 512 clocks after a change of its active
+polarity (also while it is disabled). Warm-up covers
 samples *t*\ :sub:`w` to *t*\ :sub:`w` + 511, where *t*\ :sub:`w` is the
 first clock with the bit set or the first sample with the new polarity. The
 first evaluated sample of the warm-up is a seed sample. The channel arms
@@ -355,9 +369,10 @@ samples. The hysteresis is
 where ``PU_K`` is Q4.4 and *N'* is the noise estimate *N* as it stood after
 the last evaluated sample at or before *t* - 16.
 
-A positive excursion starts at each sample *t* with *p(t)* > 0 and
-*p(t* - 1) <= 0. The detector keeps the start *P* of the latest one and steps
-through these states on every sample:
+Samples before reset count as 0 here and in the trigger. A positive
+excursion starts at each sample *t* with *p(t)* > 0 and *p(t* - 1) <= 0. The
+detector keeps the start *P* of the latest one and steps through these states
+on every sample:
 
 .. list-table::
    :header-rows: 1
@@ -373,11 +388,10 @@ through these states on every sample:
      - ``FALLING``
    * - ``FALLING``
      - *p* > *h*
-     - ``TAIL``; remember *P* as the tail start *P*\ :sub:`t`
+     - ``TAIL``
    * - ``TAIL``
      - *p* < -*h*
-     - ``FALLING``; mark pile-up with onset *P*\ :sub:`t` if
-       *t* - *P*\ :sub:`t` <= 15
+     - ``FALLING``; mark pile-up with onset max(*P*, *t* - 15)
 
 In every state other than ``IDLE``, 16 consecutive samples with \|*p*\| <= *h*
 return the detector to ``IDLE``; the sample that completes the run takes no
@@ -386,7 +400,10 @@ other action. The detector is held in ``IDLE`` during warm-up.
 A single pulse shows a positive lobe, a negative lobe and a positive tail
 lobe, whatever the height of the tail lobe. Only a second negative lobe below
 -*h* marks pile-up, and the mark carries the start of the positive excursion
-before it, which is the onset of the second edge. Marks are matched to gates
+before it, which is the onset of the second edge. When a second pulse rises
+out of the first one's tail lobe without a zero crossing, that start lies
+early, so the onset is limited to 15 samples before the mark. This also bounds
+the delay of every mark, which ``L_LOOK`` relies on. Marks are matched to gates
 by onset, like triggers.
 
 Gate integrator
@@ -495,8 +512,9 @@ Open events and losses
 
 A channel holds at most 8 events, open or closed and waiting for the event
 processor. A trigger that finds 8 held is lost. It is counted in ``LOST``,
-still counts as a trigger for the flags of other events, and makes the
-channel's next record carry ``AFTER_LOSS``. An event closes ``L_LOOK`` clocks
+still counts as a trigger for the flags of other events, and sets
+``AFTER_LOSS`` on the next event that the channel opens after it, which is the
+first record whose trigger came after the lost one. An event closes ``L_LOOK`` clocks
 after sample *s* + *G* - 1 has entered the delay line, so every trigger and
 mark whose onset lies in its gates has been seen by then. Events close in
 trigger order.
@@ -693,8 +711,9 @@ If the input is armed, the block decides in clock *t*\ :sub:`0` + 2:
 
 * If ``RUN`` is 0 and nothing is in flight in that clock (``STATUS.IDLE``),
   ``now`` is loaded so that it reads ``SYNC_VALUE`` + 3 in clock *t*\ :sub:`0` +
-  3, as if ``now`` had been ``SYNC_VALUE`` in clock *t*\ :sub:`0`. Bits 63:48 of
-  ``now`` become 0. ``STATUS.SYNC_LOADED`` is set.
+  3, as if ``now`` had been ``SYNC_VALUE`` in clock *t*\ :sub:`0`. The sum is
+  formed on 64 bits from the zero-extended 48-bit value, so bits 63:48 become
+  0 unless the sum carries into bit 48. ``STATUS.SYNC_LOADED`` is set.
 * Otherwise ``now`` keeps counting and ``STATUS.SYNC_MISSED`` is set.
 
 Either way the arm is used up, so one arm allows at most one load. Because a
@@ -712,9 +731,12 @@ Configuration and apply
 Per-channel settings are written to a shadow copy. Writing 1 to a channel's
 bit in ``APPLY`` requests a copy of the whole shadow to the active set. While
 the request is pending, the channel starts no new arm (those samples are dead
-time), and the copy is made in the first clock in which the channel is idle:
-no arm in progress, no trigger on its way to the integrator, and no held event.
-The pending bit reads 1 until the copy is made. A busy channel therefore
+time). The copy is made in the first clock that is at least 8 clocks after the
+``APPLY`` write completes and in which the channel is idle: no arm in
+progress, no trigger on its way to the integrator, and no held event. The
+8 clocks let the samples that arrived before the request leave the arming
+step. The pending bit reads 1 until the copy is made, and the copy of an idle
+channel is made exactly 8 clocks after the write completes. A busy channel therefore
 drains within the length of its open gates and then applies.
 
 The active values govern every sample that arrives in the clock after the copy
@@ -732,14 +754,16 @@ Register map
 Every register is 32 bits wide and word aligned. An access completes with
 exactly two wait states: ``pready`` is high in the third clock of the access
 phase. A write takes effect at the end of that clock. ``pstrb`` selects the
-bytes written, and a write with ``pstrb`` = 0 is a legal no-op.
+bytes written, and a write with ``pstrb`` = 0 to a writable register is a
+legal no-op.
 
 ``pslverr`` is asserted with ``pready`` when:
 
 * the address is not mapped, including channel windows at or above
   ``NUM_CHANNELS``;
 * ``paddr[1:0]`` is not 0;
-* a write targets a read-only register or a snapshot;
+* a write targets a read-only register or a snapshot, whatever ``pstrb``
+  is;
 * a write to the threshold window has ``pstrb`` other than 4'b1111.
 
 An access with an error changes nothing and reads 0.
@@ -952,7 +976,7 @@ set (RO).
      - ``PU_K``
      - 15:8
      - 0 to 255 (Q4.4)
-     - 0x40
+     - 0x80
    * - 0x20
      - ``TAIL_WINDOW``
      - ``TAIL_WINDOW``
