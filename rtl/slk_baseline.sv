@@ -46,7 +46,6 @@ module slk_baseline
   logic [SAMPLE_W-1:0] one_sample_q;
   logic [BOUND_W-1:0] one_upper_q;
   logic signed [BOUND_W-1:0] one_lower_q;
-  logic [BASE_W-1:0] one_scaled_q;
   logic [3:0] one_shift_q;
   logic [TIME_FIELD_W-1:0] one_time_q;
 
@@ -59,7 +58,8 @@ module slk_baseline
   logic [NOISE_STEP_W-1:0] noise_step;
   logic above;
   logic below;
-  logic [BASE_W-1:0] baseline_decayed;
+  logic signed [DIFF_W-1:0] baseline_step;
+  logic baseline_round;
   logic [BASE_W-1:0] accumulator_decayed;
   logic [SETTLE_W-1:0] settle_next;
   logic [EXCURSION_W-1:0] excursion_next;
@@ -73,8 +73,8 @@ module slk_baseline
   logic two_busy_q;
   logic two_inside_q;
   logic [SAMPLE_W-1:0] two_sample_q;
-  logic [BASE_W-1:0] two_baseline_decayed_q;
-  logic [BASE_W-1:0] two_scaled_q;
+  logic signed [DIFF_W-1:0] two_baseline_step_q;
+  logic two_baseline_round_q;
   logic [BASE_W-1:0] two_accumulator_decayed_q;
   logic [NOISE_STEP_W-1:0] two_noise_step_q;
   logic [SETTLE_W-1:0] two_settle_next_q;
@@ -99,7 +99,6 @@ module slk_baseline
     one_sample_q <= sample;
     one_upper_q  <= BOUND_W'(sample) + BOUND_W'(window);
     one_lower_q  <= signed'(BOUND_W'(sample)) - signed'(BOUND_W'(window));
-    one_scaled_q <= {sample, BASE_FRAC_W'(0)} >> shift;
     one_shift_q  <= shift;
     one_time_q   <= excursion_time;
   end
@@ -113,7 +112,9 @@ module slk_baseline
                                             : level_minus_base[BASE_W-1:NOISE_SHIFT];
     above = COMPARE_W'(baseline_q) > {one_upper_q, BASE_FRAC_W'(0)};
     below = !one_lower_q[BOUND_W-1] && COMPARE_W'(baseline_q) < {one_lower_q, BASE_FRAC_W'(0)};
-    baseline_decayed = baseline_q - (baseline_q >> one_shift_q);
+    // Round D / 2^k half up: the bit below the cut is the carry-in of the update add
+    baseline_step = signed'(level_minus_base) >>> one_shift_q;
+    baseline_round = (one_shift_q != '0) && level_minus_base[5'(one_shift_q)-5'd1];
     accumulator_decayed = accumulator_q - (accumulator_q >> NOISE_SHIFT);
     settle_next = (settle_q == SETTLE_MAX) ? settle_q : settle_q + SETTLE_W'(1);
     excursion_next = (excursion_q == EXCURSION_MAX) ? excursion_q : excursion_q + EXCURSION_W'(1);
@@ -136,8 +137,8 @@ module slk_baseline
     two_busy_q <= one_busy_q;
     two_inside_q <= !above && !below;
     two_sample_q <= one_sample_q;
-    two_baseline_decayed_q <= baseline_decayed;
-    two_scaled_q <= one_scaled_q;
+    two_baseline_step_q <= baseline_step;
+    two_baseline_round_q <= baseline_round;
     two_accumulator_decayed_q <= accumulator_decayed;
     two_noise_step_q <= noise_step;
     two_settle_next_q <= settle_next;
@@ -169,7 +170,8 @@ module slk_baseline
       end else if (two_busy_q) begin
         settled_q <= two_settled_keep_q;
       end else if (two_inside_q) begin
-        baseline_q <= two_baseline_decayed_q + two_scaled_q;
+        baseline_q <= BASE_W'(DIFF_W'(baseline_q) + DIFF_W'(two_baseline_step_q)
+                              + DIFF_W'(two_baseline_round_q));
         accumulator_q <= two_accumulator_decayed_q + BASE_W'(two_noise_step_q);
         settle_q <= two_settle_next_q;
         run_q <= two_run_next_q;
