@@ -77,15 +77,12 @@ module slk_pileup
   logic positive_q;
   slk_tick_t start_tick_q;
   logic [AGE_W-1:0] start_age_q;
-  slk_tick_t tail_tick_q;
-  logic [AGE_W-1:0] tail_age_q;
   logic excursion_start;
   slk_tick_t start_tick;
   logic [AGE_W-1:0] start_age;
-  slk_tick_t tail_tick;
-  logic [AGE_W-1:0] tail_age;
   logic quiet;
   logic mark;
+  slk_tick_t mark_onset;
   logic mark_valid_q;
   slk_tick_t mark_onset_q;
 
@@ -207,8 +204,7 @@ module slk_pileup
   // Step through the lobes of the shape
   always_comb begin
     quiet = !three_high_q && !three_low_q;
-    tail_tick = tail_tick_q;
-    tail_age = (tail_age_q == AGE_MAX) ? tail_age_q : tail_age_q + AGE_W'(1);
+    mark_onset = (start_age <= AGE_MARK) ? start_tick : three_tick_q - TICK_W'(MARK_SPAN_MAX);
     state_next = state_q;
     quiet_next = '0;
     mark = 1'b0;
@@ -235,14 +231,12 @@ module slk_pileup
         FALLING: begin
           if (three_high_q) begin
             state_next = TAIL;
-            tail_tick  = start_tick;
-            tail_age   = start_age;
           end
         end
         default: begin
           if (three_low_q) begin
             state_next = FALLING;
-            mark = tail_age <= AGE_MARK;
+            mark = 1'b1;
           end
         end
       endcase
@@ -256,8 +250,6 @@ module slk_pileup
       positive_q <= 1'b0;
       start_tick_q <= '0;
       start_age_q <= AGE_MAX;
-      tail_tick_q <= '0;
-      tail_age_q <= AGE_MAX;
       mark_valid_q <= 1'b0;
       mark_onset_q <= '0;
     end else begin
@@ -268,10 +260,8 @@ module slk_pileup
         positive_q <= three_positive_q;
         start_tick_q <= start_tick;
         start_age_q <= start_age;
-        tail_tick_q <= tail_tick;
-        tail_age_q <= tail_age;
         mark_valid_q <= mark;
-        mark_onset_q <= tail_tick;
+        mark_onset_q <= mark_onset;
       end
     end
   end
