@@ -59,6 +59,7 @@ module slk_baseline
   logic above;
   logic below;
   logic signed [DIFF_W-1:0] baseline_step;
+  logic [31:0] difference_padded;
   logic baseline_round;
   logic [BASE_W-1:0] accumulator_decayed;
   logic [SETTLE_W-1:0] settle_next;
@@ -114,7 +115,8 @@ module slk_baseline
     below = !one_lower_q[BOUND_W-1] && COMPARE_W'(baseline_q) < {one_lower_q, BASE_FRAC_W'(0)};
     // Round D / 2^k half up: the bit below the cut is the carry-in of the update add
     baseline_step = signed'(level_minus_base) >>> one_shift_q;
-    baseline_round = (one_shift_q != '0) && level_minus_base[5'(one_shift_q)-5'd1];
+    difference_padded = 32'(level_minus_base);
+    baseline_round = (one_shift_q != '0) && difference_padded[5'(one_shift_q)-5'd1];
     accumulator_decayed = accumulator_q - (accumulator_q >> NOISE_SHIFT);
     settle_next = (settle_q == SETTLE_MAX) ? settle_q : settle_q + SETTLE_W'(1);
     excursion_next = (excursion_q == EXCURSION_MAX) ? excursion_q : excursion_q + EXCURSION_W'(1);
@@ -170,7 +172,7 @@ module slk_baseline
       end else if (two_busy_q) begin
         settled_q <= two_settled_keep_q;
       end else if (two_inside_q) begin
-        baseline_q <= BASE_W'(DIFF_W'(baseline_q) + DIFF_W'(two_baseline_step_q)
+        baseline_q <= BASE_W'(DIFF_W'(baseline_q) + unsigned'(two_baseline_step_q)
                               + DIFF_W'(two_baseline_round_q));
         accumulator_q <= two_accumulator_decayed_q + BASE_W'(two_noise_step_q);
         settle_q <= two_settle_next_q;
