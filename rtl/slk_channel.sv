@@ -19,25 +19,41 @@ module slk_channel
   localparam int unsigned BANKS = 2;
   localparam int unsigned BANK_DEPTH = DL_DEPTH / BANKS;
   localparam int unsigned BANK_ADDRESS_W = DL_ADDR_W - 1;
+  localparam int unsigned APPLY_WAIT = 7;
+  localparam int unsigned APPLY_WAIT_W = $clog2(APPLY_WAIT + 1);
 
   slk_sample_if samples ();
   slk_activity_if activity ();
   slk_trigger_if triggers ();
   slk_mark_if marks ();
 
-  slk_chan_cfg_t                                    config_active;
-  logic             [BANKS-1:0]                     ram_enable;
-  logic             [BANKS-1:0]                     ram_write;
-  logic             [BANKS-1:0][BANK_ADDRESS_W-1:0] ram_address;
-  logic             [BANKS-1:0][     DL_WORD_W-1:0] ram_write_data;
-  logic             [BANKS-1:0][     DL_WORD_W-1:0] ram_read_data;
-  logic                                             queue_full;
-  logic                                             integrator_empty;
-  logic                                             quiet;
-  slk_chan_strobe_t                                 strobe;
-  slk_chan_status_t                                 status;
+  slk_chan_cfg_t                                           config_active;
+  logic             [       BANKS-1:0]                     ram_enable;
+  logic             [       BANKS-1:0]                     ram_write;
+  logic             [       BANKS-1:0][BANK_ADDRESS_W-1:0] ram_address;
+  logic             [       BANKS-1:0][     DL_WORD_W-1:0] ram_write_data;
+  logic             [       BANKS-1:0][     DL_WORD_W-1:0] ram_read_data;
+  logic                                                    queue_full;
+  logic                                                    integrator_empty;
+  logic                                                    quiet;
+  slk_chan_strobe_t                                        strobe;
+  slk_chan_status_t                                        status;
+  logic                                                    started_q;
+  logic                                                    applied;
+  logic             [APPLY_WAIT_W-1:0]                     pending_clocks_q;
 
   assign config_active = ctrl.config_active;
+
+  // Treat the reset values as applied to sample 0, so every unit loads its copy
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      started_q <= 1'b0;
+    end else begin
+      started_q <= 1'b1;
+    end
+  end
+
+  assign applied = ctrl.applied || !started_q;
 
   // Input conditioner
   slk_conditioner u_conditioner (
@@ -50,7 +66,7 @@ module slk_channel
       .enable(ctrl.enable),
       .run(ctrl.run),
       .apply_pending(ctrl.apply_pending),
-      .applied(ctrl.applied),
+      .applied(applied),
       .polarity(config_active.polarity),
       .baseline_shift(config_active.baseline_shift),
       .baseline_window(config_active.baseline_window),
@@ -141,10 +157,19 @@ module slk_channel
     );
   end
 
+  // Count the clocks an apply has waited, so earlier samples leave the arming step
+  always_ff @(posedge clk) begin
+    if (!rst_n || !ctrl.apply_pending) begin
+      pending_clocks_q <= '0;
+    end else if (pending_clocks_q != APPLY_WAIT_W'(APPLY_WAIT)) begin
+      pending_clocks_q <= pending_clocks_q + APPLY_WAIT_W'(1);
+    end
+  end
+
   // Idle for apply and status
   assign quiet = !activity.active && integrator_empty;
   assign status.idle = quiet;
-  assign ctrl.idle = ctrl.apply_pending && quiet;
+  assign ctrl.idle = ctrl.apply_pending && (pending_clocks_q == APPLY_WAIT_W'(APPLY_WAIT)) && quiet;
   assign ctrl.status = status;
   assign ctrl.strobe = strobe;
 
