@@ -723,7 +723,10 @@ reported.
 
 "In flight" means any channel with an arm in progress, a trigger on its way to
 the integrator or a held event, any event in the processor, or any record in
-the merger.
+the merger. A channel with ``RUN`` and its ``ENABLE`` bit both set also counts
+as in flight, because any sample may start an arm, and so does a channel in
+the few clocks after either bit clears, while its last armable samples pass
+the arming step.
 
 Configuration and apply
 -----------------------
@@ -739,8 +742,9 @@ step. The pending bit reads 1 until the copy is made, and the copy of an idle
 channel is made exactly 8 clocks after the write completes. A busy channel therefore
 drains within the length of its open gates and then applies.
 
-The active values govern every sample that arrives in the clock after the copy
-or later. Samples that arrived earlier are finished with the old values. A
+After reset the active set holds the reset values, which govern every sample
+from sample 0 on. After a copy, the active values govern every sample that
+arrives in the clock after the copy or later. Samples that arrived earlier are finished with the old values. A
 polarity change starts a warm-up, which re-seeds the baseline.
 
 ``ENABLE`` and ``RUN`` act at once, from the clock after the write completes.
