@@ -18,3 +18,14 @@ ELAB_CHECK = $(ELAB_TOOL) lint --top $(1) --rules chip --no-latches \
 
 # Tool versions for the record
 TEAM_TOOLS_VERSION = for tool in gatesyn laypnr poppy eqcheck; do $$tool --version; done
+
+# Synthesize one top at the slow corner and write its netlist and reports
+# $(1) top, $(2) file lists, $(3) libraries with the cells ahead of the macros, $(4) LEF files,
+# $(5) constraints, $(6) top parameters, $(7) barred cell patterns, $(8) output folder, $(9) threads
+SYNTH_RUN = gatesyn tools/synth.tcl -top $(1) -out $(8) -threads $(9) $(addprefix -list ,$(2)) \
+	$(addprefix -lib ,$(3)) $(addprefix -lef ,$(4)) $(addprefix -sdc ,$(5)) $(addprefix -param ,$(6)) \
+	$(foreach pattern,$(7),-dont_use '$(pattern)')
+
+# Check the synthesis reports and print the figures
+# $(1) top, $(2) output folder, $(3) log, $(4) expected macros as cell:count
+SYNTH_CHECK = python3 tools/synth_report.py --top $(1) --dir $(2) --log $(3) $(addprefix --macro ,$(4))
