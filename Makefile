@@ -37,7 +37,7 @@ include $(sort $(wildcard dv/unit/*/unit.mk)) $(wildcard dv/tb/top.mk)
 
 T ?= $(TESTS)
 
-.PHONY: ci lint elab test coverage formal clean versions
+.PHONY: ci lint elab test coverage formal synth clean versions
 
 ci: lint test elab
 
@@ -203,6 +203,37 @@ formal:
 	    pass=$$((pass + 1)); echo "PASS formal $(name)"; \
 	  else fail=$$((fail + 1)); echo "FAIL formal $(name) (log $(BUILD)/formal/$(name).log)"; fi; ) \
 	echo "formal: $$pass passed, $$fail failed"; [ $$fail -eq 0 ]
+
+# Synthesis at the slow corner
+ASAP7 := $(or $(FLOW_HOME),/opt/orfs/flow)/platforms/asap7
+CELL_LIBS := $(foreach kind,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+	OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz,$(ASAP7)/lib/NLDM/asap7sc7p5t_$(kind))
+MACRO_CELLS := fakeram7_256x32 fakeregfile_128x64
+# The macro libraries count in nanoseconds, so they come after the cells that set picoseconds
+SYNTH_LIBS := $(CELL_LIBS) $(foreach macro,$(MACRO_CELLS),$(ASAP7)/lib/NLDM/$(macro).lib)
+SYNTH_LEFS := $(ASAP7)/lef/asap7_tech_1x_201209.lef $(ASAP7)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
+	$(foreach macro,$(MACRO_CELLS),$(ASAP7)/lef/$(macro).lef)
+SYNTH_CONSTRAINTS := syn/constraints.sdc syn/unplaced.sdc
+SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_THREADS := $(shell nproc)
+slk_top_PARAMS := NUM_CHANNELS=16
+slk_top_MACROS := fakeram7_256x32:36 fakeregfile_128x64:4
+
+# Each top leaves build/synth/TOP with its log, netlist, reports and summary
+define synth_rules
+synth-$(1):
+	@echo "synth: $(1)"
+	@rm -rf $(BUILD)/synth/$(1) && mkdir -p $(BUILD)/synth/$(1)
+	@$(call SYNTH_RUN,$(1),$(DESIGN_LIST),$(SYNTH_LIBS),$(SYNTH_LEFS),$(SYNTH_CONSTRAINTS),$($(1)_PARAMS),$(SYNTH_DONT_USE),$(BUILD)/synth/$(1),$(SYNTH_THREADS)) \
+	  > $(BUILD)/synth/$(1)/synth.log 2>&1 || { tail -20 $(BUILD)/synth/$(1)/synth.log; echo "FAIL synth $(1)"; exit 1; }
+	@$(call SYNTH_CHECK,$(1),$(BUILD)/synth/$(1),$(BUILD)/synth/$(1)/synth.log,$($(1)_MACROS))
+
+.PHONY: synth-$(1)
+endef
+
+$(foreach top,$(DESIGN_TOPS),$(eval $(call synth_rules,$(top))))
+
+synth: $(addprefix synth-,$(DESIGN_TOPS))
 
 versions:
 	@$(TEAM_TOOLS_VERSION)
