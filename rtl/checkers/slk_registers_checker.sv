@@ -1,0 +1,94 @@
+// Register file checker
+
+module slk_registers_checker #(
+    parameter int unsigned NUM_CHANNELS = 16
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    psel,
+    input logic                    penable,
+    input logic                    pready,
+    input logic                    pslverr,
+    input logic [            31:0] prdata,
+    input logic [NUM_CHANNELS-1:0] apply_pending,
+    input logic [NUM_CHANNELS-1:0] apply_copy,
+    input logic [NUM_CHANNELS-1:0] channel_idle,
+    input logic [NUM_CHANNELS-1:0] applied
+);
+
+  localparam int unsigned WAIT_STATES = 2;
+
+  logic [1:0] access_count_q;
+  logic past_valid_q;
+  logic [NUM_CHANNELS-1:0] copy_q;
+
+  // Count the clocks of the access phase and remember the copies
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      access_count_q <= '0;
+      past_valid_q <= 1'b0;
+      copy_q <= '0;
+    end else begin
+      past_valid_q <= 1'b1;
+      copy_q <= apply_copy;
+      if (!(psel && penable) || pready) begin
+        access_count_q <= '0;
+      end else if (access_count_q != 2'(WAIT_STATES)) begin
+        access_count_q <= access_count_q + 2'd1;
+      end
+    end
+  end
+
+  // Check the APB protocol
+  assert property (@(posedge clk) !rst_n |-> !pready && !pslverr && prdata == '0)
+  else $error("registers: APB outputs not low in reset");
+
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable)
+  else $error("registers: pready outside an access phase");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      psel && penable |-> pready == (access_count_q == 2'(WAIT_STATES)))
+  else $error("registers: access phase without exactly %0d wait states", WAIT_STATES);
+
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready)
+  else $error("registers: pslverr without pready");
+
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> prdata == '0)
+  else $error("registers: failed access returns data");
+
+  // Check the apply copy of each channel
+  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : gen_channel
+    assert property (@(posedge clk) disable iff (!rst_n)
+        apply_copy[channel] |-> apply_pending[channel] && channel_idle[channel])
+    else $error("registers: channel %0d copied without a pending, idle channel", channel);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        apply_pending[channel] && channel_idle[channel] |-> apply_copy[channel])
+    else $error("registers: channel %0d idle with apply pending but no copy", channel);
+
+    assert property (@(posedge clk) disable iff (!rst_n || !past_valid_q)
+        applied[channel] == copy_q[channel])
+    else $error("registers: channel %0d applied strobe not one clock after the copy", channel);
+
+    assert property (@(posedge clk) disable iff (!rst_n || !past_valid_q)
+        copy_q[channel] |-> !apply_pending[channel])
+    else $error("registers: channel %0d still pending after its copy", channel);
+  end
+
+endmodule
+
+bind slk_registers slk_registers_checker #(
+    .NUM_CHANNELS(NUM_CHANNELS)
+) u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .psel(psel),
+    .penable(penable),
+    .pready(pready),
+    .pslverr(pslverr),
+    .prdata(prdata),
+    .apply_pending(apply_pending_q),
+    .apply_copy(apply_copy),
+    .channel_idle(channel_idle),
+    .applied(applied_q)
+);
