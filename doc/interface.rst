@@ -821,7 +821,7 @@ Global registers
    * - 0x0018
      - ``STATUS``
      - RO, W1C
-     - 0
+     - 0x20
      - [0] ``ACTIVE_BANK``, [1] ``BANK_VALID``, [2] ``SYNC_ARMED``,
        [3] ``SYNC_MISSED`` (W1C), [4] ``SYNC_LOADED`` (W1C), [5] ``IDLE``
    * - 0x001C

@@ -57,7 +57,7 @@ module slk_channel_registers
     cfg.baseline_window = SAMPLE_W'(32);
     cfg.excursion_time = 16'd1024;
     cfg.pu_smooth = SMOOTH_W'(2);
-    cfg.pu_k = 8'h40;
+    cfg.pu_k = 8'h80;
     cfg.tail_window = TAIL_WINDOW_W'(0);
     return cfg;
   endfunction
