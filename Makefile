@@ -37,7 +37,7 @@ include $(sort $(wildcard dv/unit/*/unit.mk)) $(wildcard dv/tb/top.mk)
 
 T ?= $(TESTS)
 
-.PHONY: ci lint elab test coverage formal synth clean versions
+.PHONY: ci lint elab test coverage formal synth mutants clean versions
 
 ci: lint test elab
 
@@ -234,6 +234,12 @@ endef
 $(foreach top,$(DESIGN_TOPS),$(eval $(call synth_rules,$(top))))
 
 synth: $(addprefix synth-,$(DESIGN_TOPS))
+
+# Deliberate faults from dv/mutants/mutants.tsv, each run in its own copy of the tree
+MUTANT_JOBS ?= 2
+
+mutants:
+	@python3 scripts/mutants.py run --jobs $(MUTANT_JOBS)
 
 versions:
 	@$(TEAM_TOOLS_VERSION)
