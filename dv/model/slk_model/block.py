@@ -337,6 +337,12 @@ class BlockModel:
                     in_flight.append((trigger["onset"], trigger["end"] + spec.L_DEC))
                 else:
                     in_flight.append((trigger["onset"], trigger["reference"] + spec.L_REL + 64))
+
+        # A running channel counts as in flight, as every sample may start an arm
+        running = segment.run & (segment.enable != 0).any(axis=0)
+        edges = np.flatnonzero(np.diff(np.concatenate(([0], running.astype(np.int8), [0]))))
+        for low, high in zip(edges[0::2], edges[1::2] - 1):
+            in_flight.append((int(low), int(high)))
         in_flight.sort()
         segment.in_flight = in_flight
         loads = []

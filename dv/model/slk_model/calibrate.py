@@ -6,9 +6,9 @@ import sys
 
 import numpy as np
 
+from . import cases
 from . import channel as channel_model
 from . import generator as gen
-from . import spec
 
 DEFAULT_OUT = os.path.join(os.path.dirname(__file__), "..", "..", "tests", "cases", "fraction_table_2ns.txt")
 
@@ -60,7 +60,7 @@ def table_from(raw, ideal):
 
 
 def calibrate(config=None, verbose=True):
-    config = config or spec.default_config()
+    config = config or cases.measurement_config()
     amplitudes = np.exp(np.linspace(np.log(500), np.log(8000), 12))
     phases = (np.arange(256) + 0.5) / 256
     rows = trigger_samples(config, amplitudes, phases, (gen.GAMMA, gen.NEUTRON))

@@ -75,6 +75,12 @@ class Case:
         for index, value in enumerate(table):
             self.cmds.write(spec.REG_FRACTION_TABLE + 4 * index, value)
 
+    def configure_all(self, channels, config):
+        """Load one configuration into the shadow of every channel and apply it."""
+        for ch in channels:
+            self.configure(ch, config)
+        self.apply(sum(1 << ch for ch in channels))
+
     def start(self, channels, thresholds=True, run=True):
         mask = sum(1 << ch for ch in channels)
         self.cmds.at(4).write(spec.REG_ENABLE, mask)
@@ -111,6 +117,47 @@ class Case:
             json.dump(self.meta, handle, indent=1)
         log(f"{self.name}: {self.length} stimulus lines, {len(self.cmds.lines)} commands, "
             f"{len(self.stim.truth())} pulses, END at clock {self.cmds.clock}")
+
+
+def measurement_config():
+    """Channel settings of the figure-of-merit cases, chosen from the pulse shape and the noise.
+
+    The lanes carry 4 LSB rms of white noise, pulses rise in 2 ns (one sample) and decay with
+    3.5 ns prompt and 60 ns slow light.
+    """
+    config = spec.default_config()
+
+    # Threshold at 7 sigma of the two-sample rise difference (4 LSB times the root of 2), so
+    # noise never arms, and the smallest pulses of interest (100 LSB) lie 2.5 times above it
+    config["threshold"] = 40
+
+    # Smoothing over two samples spans the one-sample edge, and the noise of p is then 2 sigma
+    config["pu_smooth"] = 2
+
+    # Hysteresis at 8 times the noise estimate, 4 sigma of p: a single pulse spends some 20
+    # samples in TAIL, so a noise mark stays near 0.1 %, and second edges from about 70 LSB
+    # on still cross it
+    config["pu_k"] = 0x80
+
+    # Gate starts 16 ns before the CFD point, ahead of the leading edge
+    config["pre"] = 8
+
+    # Short gate of 40 ns holds the prompt light, more than ten decay times
+    config["short"] = 20
+
+    # Tail gate from 24 ns after the CFD point, where the prompt light is below 0.1 %
+    config["tail"] = 20
+
+    # Total gate of 400 ns, close to seven slow decay times
+    config["long"] = 200
+
+    # Shortest hold-off: the prompt light is gone after 32 ns and a falling pulse cannot arm,
+    # so a second pulse from 32 ns on gets its own trigger and flags the first event
+    config["holdoff"] = 16
+
+    # Flag an event that follows another within one total gate, which rides on its tail
+    config["tail_window"] = 200
+    return config
 
 
 def log_uniform(rng, low, high):
@@ -171,6 +218,7 @@ def case_pileup_pairs(seed):
     case = Case("pileup_pairs", length, seed)
     channels = range(spec.NUM_CHANNELS)
     rng = np.random.default_rng(seed)
+    case.configure_all(channels, measurement_config())
     case.start(channels)
     for ch in channels:
         time = 3500 + rng.uniform(0, 500)
@@ -192,6 +240,7 @@ def case_pileup_single(seed):
     case = Case("pileup_single", length, seed)
     channels = range(spec.NUM_CHANNELS)
     rng = np.random.default_rng(seed)
+    case.configure_all(channels, measurement_config())
     case.start(channels)
     isolated_train(case, channels, 3500, length - 3000, 1400, (100, 8000), rng)
     case.finish(channels, length - 1500)
@@ -206,6 +255,7 @@ def case_timing(seed):
     rng = np.random.default_rng(seed)
     table = load_fraction_table()
     case.load_fraction_table(table)
+    case.configure_all(channels, measurement_config())
     case.start(channels)
     for ch in channels:
         time = 3500 + rng.uniform(0, 400)
@@ -231,6 +281,7 @@ def case_class_agreement(seed):
     case = Case("class_agreement", length, seed)
     channels = range(spec.NUM_CHANNELS)
     rng = np.random.default_rng(seed)
+    case.configure_all(channels, measurement_config())
     case.start(channels)
     isolated_train(case, channels, 3500, length - 3000, 1000, (100, 8000), rng)
     case.finish(channels, length - 1500)
@@ -573,13 +624,20 @@ def case_registers(seed):
     cmds.read(spec.channel_address(4, 0x20), 0x00000FFF)
     cmds.write(spec.channel_address(4, 0x00), 0xFFFFFFFF)
     cmds.read(spec.channel_address(4, 0x00), 0x1)
-    # Active copy only after APPLY, W1S pending bit
+    # Active copy only after APPLY, pending up to the copy 8 clocks after the write completes
     cmds.read(spec.channel_address(4, 0x44), spec.pack_channel_register(0x04, spec.default_config()))
     cmds.write(spec.REG_APPLY, 0x10)
+    cmds.read(spec.REG_APPLY, 0x10)
     cmds.read_log(spec.REG_APPLY)
     cmds.read(spec.channel_address(4, 0x44), 0xAB113F01)
     cmds.read(spec.channel_address(4, 0x40), 0x1)
     cmds.read(spec.REG_APPLY, 0)
+
+    # Read one clock later to pin the copy clock
+    cmds.write(spec.REG_APPLY, 0x10)
+    cmds.wait(1)
+    cmds.read(spec.REG_APPLY, 0x10)
+    cmds.read_log(spec.REG_APPLY)
     # ENABLE, RUN and the fraction table
     cmds.write(spec.REG_ENABLE, 0xFFFFFFFF)
     cmds.read(spec.REG_ENABLE, ALL_CHANNELS)

@@ -4,13 +4,12 @@ import bisect
 
 from . import spec
 
-# Onset carried by a pile-up mark: "tail" takes the tail start remembered on entering TAIL
-# (the state table), "latest" the start of the latest positive excursion (the prose)
-MARK_ONSET = "tail"
-
 # Nominal clocks from the last gate sample until the processor takes the event, and the spread
 RELEASE_NOMINAL = spec.L_LOOK + 4
 RELEASE_SPREAD = 40
+
+# Clocks before the earliest copy in which arm activity makes the copy clock depend on the pipeline
+APPLY_QUIET = 24
 
 
 class ChannelInputs:
@@ -78,8 +77,8 @@ class ChannelModel:
         settle = 0
         excursion = 0
         run_inside = 0
+        settled = False
         seed_pending = False
-        reseed_requested = False
         self.baseline = [0] * length
         self.baseline_float = [0.0] * length
         self.noise = [0] * length
@@ -116,7 +115,6 @@ class ChannelModel:
         pu_state = 0
         pu_quiet = 0
         pu_start = None
-        pu_tail_start = None
         previous_p = 0
 
         # Stuck-bit state
@@ -133,6 +131,7 @@ class ChannelModel:
         copy_clock = None
         pending_since = None
         last_trigger_end = -spec.L_DEC - 1
+        last_arm_sample = -APPLY_QUIET - 1
 
         accumulated = 0
         bad_accumulated = 0
@@ -256,7 +255,7 @@ class ChannelModel:
                             "gate_start": gate_start, "last_gate": last_gate,
                             "config": arm_config, "base": arm["base"],
                             "base_float": arm["base_float"],
-                            "settled": arm["settled"], "fault": fault_now,
+                            "settled": settled, "fault": fault_now,
                             "epoch": arm["epoch"], "lost": lost,
                             "lost_uncertain": (held_most >= spec.OPEN_DEPTH) != (held_least >= spec.OPEN_DEPTH),
                             "release": release,
@@ -273,25 +272,28 @@ class ChannelModel:
 
             busy_now = self.arm_active[t] or t <= busy_end
             self.busy[t] = busy_now
+            if self.arm_active[t]:
+                last_arm_sample = t
 
             # Baseline, noise and excursion on evaluated samples
             if t % 2 == 0:
                 big_x = held_x << spec.BASE_FRAC
                 shift = config["bl_shift"]
                 window = config["bl_window"] << spec.BASE_FRAC
+                exc_time = config["exc_time"]
                 difference = big_x - base
                 inside = abs(difference) <= window
-                if seed_pending or (reseed_requested and not busy_now):
+                reseed = exc_time != 0 and excursion >= spec.RESEED_FACTOR * exc_time and not busy_now
+                if seed_pending or reseed:
                     base = big_x
                     base_float = float(big_x)
                     settle = 0
                     excursion = 0
                     run_inside = 0
                     seed_pending = False
-                    reseed_requested = False
                 elif not busy_now:
                     if inside:
-                        base = base - (base >> shift) + (big_x >> shift)
+                        base = base + baseline_step(difference, shift)
                         base_float = base_float + (big_x - base_float) / (1 << shift)
                         noise_acc = noise_acc - (noise_acc >> spec.NOISE_SHIFT) + (abs(difference) >> spec.NOISE_SHIFT)
                         settle = min(settle + 1, spec.SETTLE_MAX)
@@ -301,16 +303,12 @@ class ChannelModel:
                     else:
                         run_inside = 0
                         excursion = min(excursion + 1, spec.EXCURSION_MAX)
-                        exc_time = config["exc_time"]
-                        if exc_time and excursion == spec.RESEED_FACTOR * exc_time:
-                            reseed_requested = True
+                settled = settle >= (1 << (shift + 2))
             self.baseline[t] = base
             self.baseline_float[t] = base_float
-            self.noise[t] = noise_acc + (noise_acc >> 2)
-            self.settled[t] = settle >= (1 << (config["bl_shift"] + 2))
+            self.noise[t] = min(noise_acc + (noise_acc >> 2), spec.NOISE_MAX)
+            self.settled[t] = settled
             self.excursion_flag[t] = config["exc_time"] != 0 and excursion >= config["exc_time"]
-            if arm is not None and arm["onset"] == t:
-                arm["settled"] = self.settled[t]
 
             # Pile-up detector
             smooth = config["pu_smooth"]
@@ -341,21 +339,21 @@ class ChannelModel:
                 elif pu_state == 2:
                     if p_value > hysteresis:
                         pu_state = 3
-                        pu_tail_start = pu_start
                 elif pu_state == 3:
                     if p_value < -hysteresis:
                         pu_state = 2
-                        onset = pu_tail_start if MARK_ONSET == "tail" else pu_start
-                        if t - onset <= spec.MARK_SPAN_MAX:
-                            self.marks.append({"onset": onset, "epoch": epoch, "at": t})
+                        onset = max(pu_start, t - spec.MARK_SPAN_MAX)
+                        self.marks.append({"onset": onset, "epoch": epoch, "at": t})
 
-            # Apply copy in the first idle clock
-            if pending and arm is None and last_trigger_end + spec.L_DEC < t and all(
-                    release <= t for release in held_release):
+            # Copy the shadow in the first idle clock at least APPLY_WAIT after the write completed,
+            # which is the clock before the request became pending
+            if (pending and t >= pending_since - 1 + spec.APPLY_WAIT and arm is None
+                    and last_trigger_end + spec.L_DEC < t and all(release <= t for release in held_release)):
                 copy_clock = t
                 pending = False
                 self.apply_copies.append(t)
-                if t > pending_since:
+                earliest = pending_since - 1 + spec.APPLY_WAIT
+                if t > earliest or last_arm_sample >= earliest - APPLY_QUIET:
                     self.uncertain.append((t - RELEASE_SPREAD, t + RELEASE_SPREAD, "apply copy"))
             self.pending_flag[t] = pending or copy_clock == t
 
@@ -372,6 +370,11 @@ class ChannelModel:
         self.epoch_start = epoch_start
         self.final_pending = pending
         return self
+
+
+def baseline_step(difference, shift):
+    """floor(D / 2^k + 1/2): the step rounded half up, which for a zero shift is D itself."""
+    return (2 * difference + (1 << shift)) >> (shift + 1)
 
 
 def cfd_value(x, t, level, config):
@@ -501,12 +504,16 @@ def build_events(model):
         }
         events.append(event)
 
-    # Each loss marks the oldest event still held at that moment
-    kept = []
+    mark_after_loss(events)
+    return events
+
+
+def mark_after_loss(events):
+    """Set AFTER_LOSS on the first kept event after each run of lost triggers."""
+    after_loss = False
     for event in events:
         if event["lost"]:
-            if len(kept) >= spec.OPEN_DEPTH:
-                kept[-spec.OPEN_DEPTH]["flags"] |= spec.FLAG_AFTER_LOSS
-        else:
-            kept.append(event)
-    return events
+            after_loss = True
+        elif after_loss:
+            event["flags"] |= spec.FLAG_AFTER_LOSS
+            after_loss = False

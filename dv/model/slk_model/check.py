@@ -13,6 +13,7 @@ from . import files
 from . import spec
 
 OUTPUT_LAG = (2, 1)
+IDLE_MARGIN = 64
 SAMPLE_COUNTER_LAG = block.STATUS_LAG
 
 
@@ -289,12 +290,11 @@ class Checker:
         word |= spec.STATUS_SYNC_ARMED if armed else 0
         word |= spec.STATUS_SYNC_MISSED if missed else 0
         word |= spec.STATUS_SYNC_LOADED if loaded else 0
-        busy = any(low <= clock <= high for low, high in segment.in_flight)
-        near = any(low - 64 <= clock <= high + 64 for low, high in segment.in_flight)
-        mask = 0xFFFFFFFF if not near or busy else ~spec.STATUS_IDLE & 0xFFFFFFFF
-        if near and busy:
-            mask = ~spec.STATUS_IDLE & 0xFFFFFFFF
-        word |= 0 if busy else spec.STATUS_IDLE
+        # Check IDLE only well inside or well away from activity
+        busy = any(low + IDLE_MARGIN <= clock <= high - IDLE_MARGIN for low, high in segment.in_flight)
+        near = any(low - IDLE_MARGIN <= clock <= high + IDLE_MARGIN for low, high in segment.in_flight)
+        mask = ~spec.STATUS_IDLE & 0xFFFFFFFF if near and not busy else 0xFFFFFFFF
+        word |= 0 if near else spec.STATUS_IDLE
         return word, mask
 
     def snapshot_window(self, segment, clock):
@@ -365,7 +365,7 @@ class Checker:
             values = set()
             uncertain = any(low <= clock <= high for low, high, _ in channel.uncertain)
             for effect, config in channel.config_changes:
-                if effect <= clock + 1 or (uncertain and effect <= clock + channel_model.RELEASE_SPREAD):
+                if effect <= clock or (uncertain and effect <= clock + channel_model.RELEASE_SPREAD):
                     current = spec.pack_channel_register(kind[2], config)
                     if not uncertain:
                         values = {current}
@@ -515,6 +515,13 @@ def channel_idle(channel, clock):
     idle = True
     certain = True
     margin = channel_model.RELEASE_SPREAD + block.STATUS_LAG
+
+    # Whether a running channel reads idle is left open, so its IDLE bit is not checked
+    inputs = channel.inputs
+    for t in range(max(0, clock - margin), min(clock + 1, len(inputs.run))):
+        if inputs.run[t] and inputs.enable[t]:
+            certain = False
+            break
     for trigger in channel.triggers:
         high = trigger["end"] + spec.L_DEC if trigger["lost"] else trigger["release"]
         if trigger["onset"] <= clock <= high:

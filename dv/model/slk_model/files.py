@@ -156,11 +156,15 @@ def read_apb(path):
     return reads
 
 
-def write_records(path, records):
+def write_records(path, segments):
+    """records.txt with a RESET marker line between reset segments, as the testbench writes it."""
     with open(path, "w") as handle:
-        for record in records:
-            beat0, beat1 = spec.pack_record(record)
-            handle.write(f"{record.get('out', 0)} {beat0:032x} {beat1:032x}\n")
+        for index, records in enumerate(segments):
+            if index:
+                handle.write("# RESET\n")
+            for record in records:
+                beat0, beat1 = spec.pack_record(record)
+                handle.write(f"{record.get('out', 0)} {beat0:032x} {beat1:032x}\n")
 
 
 def write_truth(path, truth):

@@ -11,6 +11,7 @@ NOISE_SHIFT = 8
 IN_WINDOW_RUN = 16
 SETTLE_MAX = (1 << 18) - 1
 EXCURSION_MAX = (1 << 22) - 1
+NOISE_MAX = (1 << 24) - 1
 RESEED_FACTOR = 16
 STUCK_WINDOW = 1 << 16
 WARMUP_CLOCKS = 512
@@ -29,6 +30,9 @@ FRACTION_TABLE_DEPTH = 64
 HYSTERESIS_LAG = 16
 PU_QUIET_RUN = 16
 MARK_SPAN_MAX = 15
+
+# Clocks from the completing APPLY write to the earliest copy
+APPLY_WAIT = 8
 
 # Latency constants
 L_DEC = 16
@@ -122,7 +126,7 @@ CHANNEL_FIELDS = {
            ("bl_window", 16, 14, 0, 16383, 32)],
     0x18: [("exc_time", 0, 16, 0, 65535, 1024)],
     0x1C: [("pu_smooth", 0, 4, 1, 8, 2),
-           ("pu_k", 8, 8, 0, 255, 0x40)],
+           ("pu_k", 8, 8, 0, 255, 0x80)],
     0x20: [("tail_window", 0, 12, 0, 4095, 0)],
 }
 ACTIVE_OFFSET = 0x40

@@ -2,6 +2,7 @@
 
 import os
 import sys
+import tempfile
 import unittest
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
@@ -107,6 +108,114 @@ class ChannelRunTest(unittest.TestCase):
         self.assertTrue(model.warmup_flag[611] and not model.warmup_flag[612])
 
 
+def run_lane(data, config=None, enable_at=None, valid=None, apply_at=(), length=None):
+    """Channel model over a lane with RUN high and ENABLE from enable_at."""
+    length = length or len(data)
+    inputs = channel.ChannelInputs(length)
+    if config is not None:
+        inputs.shadow = [(0, config)]
+    inputs.apply_requests = list(apply_at)
+    inputs.enable = [enable_at is not None and t >= enable_at for t in range(length)]
+    inputs.run = [True] * length
+    valid = valid if valid is not None else [True] * length
+    return channel.ChannelModel(0, list(data), list(valid), [False] * length, inputs).run()
+
+
+class ConditionerTest(unittest.TestCase):
+    def test_baseline_step_rounds_half_up(self):
+        self.assertEqual(channel.baseline_step(1000, 0), 1000)
+        self.assertEqual(channel.baseline_step(-7, 0), -7)
+        self.assertEqual(channel.baseline_step(32, 6), 1)
+        self.assertEqual(channel.baseline_step(31, 6), 0)
+        self.assertEqual(channel.baseline_step(-32, 6), 0)
+        self.assertEqual(channel.baseline_step(-33, 6), -1)
+        self.assertEqual(channel.baseline_step(-3, 1), -1)
+
+    def test_baseline_settles_within_half_a_step(self):
+        length = 4000
+        data = [2000] * 600 + [2010] * (length - 600)
+        model = run_lane(data, enable_at=4)
+        self.assertEqual(model.baseline[10], 2000 << 10)
+        error = model.baseline[-1] - (2010 << 10)
+        self.assertLessEqual(abs(error), 1 << 5)
+        self.assertTrue(model.settled[-1])
+
+    def test_reseed_after_long_excursion(self):
+        config = spec.default_config()
+        config["exc_time"] = 1
+        data = [1000] * 1000 + [3000] * 200
+        model = run_lane(data, config=config, enable_at=None, apply_at=[0])
+        self.assertEqual(model.baseline[1000], model.baseline[999])
+        # Sixteen outside samples, then the next evaluated sample seeds
+        self.assertNotEqual(model.baseline[1031], 3000 << 10)
+        self.assertEqual(model.baseline[1032], 3000 << 10)
+        self.assertTrue(model.excursion_flag[1002])
+        self.assertFalse(model.settled[1032])
+
+    def test_noise_saturates(self):
+        config = spec.default_config()
+        config["bl_shift"] = 0
+        config["bl_window"] = 16383
+        data = [16383 if t % 4 < 2 else 1 for t in range(6000)]
+        model = run_lane(data, config=config, apply_at=[0])
+        self.assertEqual(model.noise[-1], spec.NOISE_MAX)
+
+    def test_stuck_toggles_stay_inside_a_window(self):
+        window = spec.STUCK_WINDOW
+        data = []
+        for t in range(2 * window + 1):
+            bit1 = 2 if t < window else 0
+            data.append(0x1000 | bit1 | (0x20 if t % 2 else 0))
+        valid = [t % 7 != 3 for t in range(2 * window + 1)]
+        model = run_lane(data, valid=valid)
+        # Bits 0 to 4 never toggle below bit 5, and bit 1 changes only across the window edge
+        self.assertEqual(model.stuck[window], 0x2 << 16 | 0x1D)
+        self.assertEqual(model.stuck[-1], 0x2 << 16 | 0x1F)
+
+    def test_apply_copies_eight_clocks_after_the_write(self):
+        length = 2000
+        data = [1000] * length
+        written = 1000
+        model = run_lane(data, enable_at=4, apply_at=[written + 1])
+        self.assertEqual(model.apply_copies, [written + spec.APPLY_WAIT])
+        self.assertFalse(model.pending_flag[written])
+        self.assertTrue(all(model.pending_flag[written + 1:written + 9]))
+        self.assertFalse(model.pending_flag[written + 9])
+        self.assertEqual(model.config_changes[-1][0], written + spec.APPLY_WAIT + 1)
+
+    def test_pending_apply_blocks_arming(self):
+        length = 3000
+        data = [1000] * 1004 + [3000] * (length - 1004)
+        model = run_lane(data, enable_at=4, apply_at=[1001])
+        self.assertEqual(model.triggers, [])
+        self.assertEqual(model.rejects, [])
+        self.assertTrue(model.dead[1004] and not model.live[1004])
+
+
+class PileupTest(unittest.TestCase):
+    def test_mark_onset_is_bounded(self):
+        start = 100
+        p_values = [0] * start + [5, -5, 5] + [3] * 20 + [-5] + [0] * 60
+        first = [0, 0]
+        for t in range(2, len(p_values)):
+            first.append(p_values[t] + first[t - 2])
+        data = []
+        level = 1000
+        for step in first:
+            level += step
+            data.append(level)
+        model = run_lane(data)
+        marks = [mark for mark in model.marks if mark["at"] > start]
+        mark_at = start + 23
+        self.assertEqual([(mark["at"], mark["onset"]) for mark in marks], [(mark_at, mark_at - 15)])
+
+    def test_after_loss_goes_to_the_next_kept_event(self):
+        events = [{"lost": lost, "flags": 0} for lost in (False, True, True, False, False, True)]
+        channel.mark_after_loss(events)
+        self.assertEqual([event["flags"] for event in events],
+                         [0, 0, 0, spec.FLAG_AFTER_LOSS, 0, 0])
+
+
 class FormatTest(unittest.TestCase):
     def test_record_round_trip(self):
         record = {"ts": (5 << 48) | 123456, "frac": 33, "channel": 11, "ratio": 40000, "bin": 17,
@@ -123,6 +232,18 @@ class FormatTest(unittest.TestCase):
         self.assertEqual((config["pre"], config["short"]), (32, 256))
         spec.unpack_channel_register(0x08, 0, config)
         self.assertEqual((config["min_width"], config["holdoff"]), (1, 16))
+
+    def test_records_split_at_reset_marker(self):
+        record = {"ts": 100, "frac": 0, "channel": 1, "ratio": 0, "bin": 0, "class": 3, "bank": 0,
+                  "flags": 0, "short": 0, "tail": 0, "total": 0}
+        beat0, beat1 = spec.pack_record(record)
+        line = f"{{}} {beat0:032x} {beat1:032x}\n"
+        with tempfile.TemporaryDirectory() as folder:
+            path = os.path.join(folder, "records.txt")
+            with open(path, "w") as handle:
+                handle.write(line.format(500) + "# RESET\n" + line.format(900) + "# RESET\n")
+            segments = files.read_records(path)
+        self.assertEqual([len(segment) for segment in segments], [1, 1, 0])
 
     def test_command_writer_clocks(self):
         writer = files.CommandWriter()
