@@ -40,12 +40,13 @@ CONTROL_WORDS = {
     "full", "empty", "start", "done", "arm", "armed", "fire", "pop", "push", "grant", "req",
     "request", "ack", "sel", "select", "last", "stall", "flush", "clear", "run", "pending",
     "phase", "slot", "beat", "idle", "accept", "drop", "wait", "hold", "open", "active",
-    "apply", "timer", "loss", "issue", "rst", "reset", "head", "tail", "pointer", "fsm",
+    "apply", "timer", "loss", "issue", "rst", "reset", "pointer", "fsm",
 }
 IDENTIFIER = re.compile(r"[A-Za-z_][A-Za-z0-9_]*")
 LVALUE = r"[A-Za-z_][\w]*(?:\[[^\]]*\]|\.[A-Za-z_]\w*)*"
 ASSIGNMENT = re.compile(rf"^(\s*(?:assign\s+)?)({LVALUE})(\s*(?:<=|=)\s*)(.*?)(;?)\s*$")
 CONDITION = re.compile(r"^(\s*(?:end\s+)?(?:else\s+)?if\s*)\((.*)\)(\s*begin)?\s*$")
+CONSTANT = re.compile(r"^(\d+'[bBdDhH][0-9a-fA-F_]+|'[01]|\d+|\w+'\(\d+\))$")
 CONTINUATION = re.compile(r"^\s*(\|\||&&|\||&|\+|-|\?|:)\s")
 SKIPPED = re.compile(r"^\s*(//|for\s*\(|case\b|\$|assert|cover|assume|localparam|parameter|"
                      r"typedef|input|output|logic|module|function|return|import|begin\b)")
@@ -179,7 +180,8 @@ def invert_condition(code):
 
 def stuck(code, line_key):
     match = ASSIGNMENT.match(code)
-    if not match or not match.group(5) or match.group(4).strip() in ("'0", "'1"):
+    # A constant right side is left to the constant fault
+    if not match or not match.group(5) or CONSTANT.match(match.group(4).strip()):
         return None
     value = "'1" if zlib.crc32(line_key.encode()) % 2 else "'0"
     return f"{match.group(1)}{match.group(2)}{match.group(3)}{value};"
