@@ -1,0 +1,223 @@
+Salakot-PSD design
+==================
+
+This document describes how the block is built. What you see at the ports and
+registers is specified in the interface specification, and this document does
+not repeat those rules. It is meant for you if you maintain the RTL, time it,
+or place it.
+
+Everything runs on ``clk`` with the synchronous reset ``rst_n``. Shared types,
+widths, the record layout and the latency constants are in ``slk_pkg``. Units
+talk through SystemVerilog interfaces with modports (``slk_*_if``), and
+``slk_top`` has flat ports and the parameter ``NUM_CHANNELS``.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Count
+     - Contents
+   * - Input conditioner
+     - ``slk_conditioner``, ``slk_baseline``, ``slk_stuck_monitor``
+     - per channel
+     - input register, polarity, bad samples, warm-up, baseline, noise and
+       excursion on even samples, stuck bits
+   * - Trigger and timing
+     - ``slk_trigger``, ``slk_cfd``, ``slk_interpolator``
+     - per channel
+     - arming, CFD from the latched level, width test, hold-off, busy
+       interval, six-stage crossing divider, fraction-correction lookup
+   * - Pile-up detector
+     - ``slk_pileup``
+     - per channel
+     - smoothed second difference, hysteresis from the delayed noise
+       estimate, four-state lobe tracker
+   * - Gate integrator
+     - ``slk_integrator``, ``slk_gate_sums``, ``slk_mark_history``
+     - per channel
+     - prefix delay line, eight event slots, onset matching, close engine
+       with one shared 9 x 24 multiplier
+   * - Channel
+     - ``slk_channel``
+     - per channel
+     - the four units above, two delay-line RAMs, apply handshake
+   * - Event processor
+     - ``slk_event_processor``, ``slk_arbiter``, ``slk_ratio``,
+       ``slk_recip_rom``, ``slk_threshold_table``
+     - shared
+     - round-robin grant, ratio, bin, two threshold banks, class
+   * - Event merger
+     - ``slk_merger``, ``slk_merger_min``
+     - shared
+     - 16 record queues in RAM, two head keys per queue in flops, pipelined
+       minimum, AXI4-Stream output
+   * - Registers
+     - ``slk_registers``, ``slk_channel_registers``, ``slk_counters``
+     - shared
+     - APB4 slave, shadow and active settings, tables, counters and
+       snapshots
+   * - Time base
+     - ``slk_timebase``
+     - shared
+     - 64-bit ``now``, synchronized sync edge, load decision
+   * - Wrappers
+     - ``slk_ram_sp``, ``slk_ram_1r1w``, ``slk_sync``
+     -
+     - RAM macros and synchronizer
+
+Bound checker modules in ``rtl/checkers`` carry the concurrent assertions of
+each unit. They are compiled with every simulation on the team simulator and
+Verilator and never go to synthesis.
+
+Channel pipeline
+----------------
+
+A sample reaches the conditioner's output beat (``slk_sample_if``) two clocks
+after the input port. Every later step in the channel refers to the sample's
+tick, a 16-bit count of samples since reset, so units can be aligned by tick
+instead of by clock.
+
+The trigger sends an activity beat for each tick exactly ``L_BUSY`` (4) clocks
+after its sample beat. The beat says whether the sample is busy, which the
+baseline tracker needs before it updates. The baseline update of an even
+sample takes two clocks: the first forms the difference to the baseline and
+the two window compares, and the second adds the rounded step. Each sample
+beat therefore carries the baseline as it stood after every sample up to
+``L_BASE`` (8) ticks earlier. The trigger latches the event's baseline from the
+beat of tick *n*\ :sub:`a` + 7, which holds the value after the last sample
+before the onset because busy samples never update it.
+
+The trigger arms three clocks after the sample beat. The crossing fraction
+comes from six compare-and-subtract stages followed by the table lookup, and
+the trigger reaches the integrator 12 clocks after the beat of its decision
+sample, inside ``L_DEC``.
+
+The pile-up detector sends a mark four clocks after the beat of the sample
+that completes it. Its hysteresis uses the noise on the beat of tick *t* - 8,
+which is the value after the last evaluated sample at or before *t* - 16.
+
+Each unit keeps its own copy of the settings it uses and loads it when the
+beat marked ``applied`` reaches the step that uses it. After reset the channel
+marks sample 0 as applied, so every copy starts from the reset values.
+
+Delay line
+~~~~~~~~~~
+
+The integrator writes one 32-bit word per sample, the 23-bit prefix sum and
+the 9-bit prefix count of bad samples, into two ``fakeram7_256x32`` macros:
+even ticks in one, odd ticks in the other. Each macro is written every second
+clock and is free for a read on the others, so one read per clock is
+available. A closing event makes its four reads in a fixed eight-clock window.
+
+Event slots and closing
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Eight slots hold open and closed events. A trigger that finds all eight held
+is lost in the clock it arrives. Marks and triggers are compared by onset
+with every held slot as they arrive. Earlier marks are kept in a 128-sample
+bitmap of recent onsets, because two marks can be a few samples apart and the
+latest one is not always the one inside a short gate. The previous trigger's
+onset is kept for ``SECOND_TRIGGER`` against earlier triggers and for
+``RIDING``.
+
+The close engine starts ``L_LOOK`` + 1 clocks after the last gate sample has
+been written, in trigger order. It reads the four prefix words, forms the
+three raw sums, multiplies each gate length by the latched baseline on one
+pipelined 9 x 24 multiplier, rounds, saturates and sets the flags. The event
+leaves on ``slk_event_if`` 47 clocks after the beat of its last gate sample
+(49 after the input port) and waits there for a grant.
+
+Apply handshake
+~~~~~~~~~~~~~~~
+
+While ``APPLY`` is pending, the conditioner clears ``arm_allowed`` on each new
+sample. The channel counts the clocks of the pending request and reports idle
+to the registers once seven clocks have passed, no arm or trigger is in the
+trigger unit or its front stages, and the integrator holds nothing. The seven
+clocks cover the conditioner and the trigger's front stages, so no sample that
+arrived before the request can still start an arm after the copy.
+
+Event processor
+---------------
+
+The arbiter grants one requesting channel per clock in round-robin order and
+asserts that channel's ``ready`` in the grant clock. The record leaves seven
+clocks later with no back-pressure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - capture the granted event
+   * - 2
+     - leading one of the total, invalid and tail >= total checks
+   * - 3
+     - normalize tail and total, energy bin
+   * - 4
+     - reciprocal ROM read, threshold RAM read of the active bank
+   * - 5
+     - two partial products of the 24 x 18 multiply
+   * - 6
+     - one 29-bit add
+   * - 7
+     - saturate, classify, output register
+
+The reciprocal ROM (``slk_recip_rom``) is generated by
+``scripts/gen_recip_rom.py`` and is the only generated RTL file. The two
+threshold banks are four ``fakeram7_256x32`` macros. The processor reads only
+the active bank and the APB host port reaches only the other, so each macro
+has exactly one user in any clock.
+
+Event merger
+------------
+
+All 128 records live in four ``fakeregfile_128x64`` macros side by side,
+addressed by channel and slot. Each queue keeps its head and second key in
+flops with their eligibility, so a pop never waits for a RAM read before the
+next choice. The minimum over the sixteen heads is found by a tree of
+four-way serial compares, one compare deep per stage. A record is written in
+the clock it arrives; a record arriving for a full queue is dropped, even if
+that queue pops in the same clock, so that no RAM address is read and written
+in one clock. The output stage sends two beats per record and sustains one
+record every three clocks with ``m_axis_tready`` high. With no competition a
+record's first beat leaves at age ``L_REL`` + 6.
+
+Registers
+---------
+
+The APB slave decodes and registers the address and error in the first access
+clock, muxes the read word in the second and drives ``pready`` with the
+registered word in the third. Counters are 32 bits, and the 48-bit live and
+dead times are split into two 24-bit halves with a carry flop. The snapshot
+takes the upper half with the pending carry already added, so it equals what a
+single 48-bit counter would show.
+
+RAMs and macros
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Use
+     - Macro
+     - Count at 16 channels
+   * - Delay lines
+     - ``fakeram7_256x32``
+     - 32
+   * - Threshold banks
+     - ``fakeram7_256x32``
+     - 4
+   * - Record queues
+     - ``fakeregfile_128x64``
+     - 4
+
+``slk_ram_sp`` and ``slk_ram_1r1w`` map every array over 4,096 bits to these
+macros. The simulation models in ``rtl/models`` start with unknown contents.
+The define ``SLK_BEHAVIORAL_RAM`` turns both wrappers into flop arrays, which
+only the formal proofs use.
