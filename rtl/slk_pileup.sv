@@ -48,16 +48,18 @@ module slk_pileup
   logic one_warmup_q;
   slk_tick_t one_tick_q;
   logic [SMOOTH_INDEX_W-1:0] one_smooth_index_q;
-  logic [LEVEL_W-1:0] one_scaled_q;
+  logic [PU_K_W-1:0] one_gain_q;
+  logic [BASE_W-1:0] one_noise_q;
 
   // Shape and hysteresis
   logic signed [SHAPE_W-1:0] shape;
-  logic [LEVEL_W-1:0] level;
+  logic [LEVEL_W-1:0] scaled;
   logic two_valid_q;
   logic two_warmup_q;
   slk_tick_t two_tick_q;
   logic signed [SHAPE_W-1:0] two_shape_q;
-  logic [LEVEL_W-1:0] two_level_q;
+  logic [LEVEL_W-1:0] two_scaled_q;
+  logic [LEVEL_W-1:0] level;
   logic signed [COMPARE_W-1:0] level_minus_shape;
   logic signed [COMPARE_W-1:0] level_plus_shape;
 
@@ -130,7 +132,7 @@ module slk_pileup
     end
   end
 
-  // Scale the noise of sample t - 16 by the gain
+  // Pick the gain and the noise of sample t - 16
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       one_valid_q <= 1'b0;
@@ -143,14 +145,14 @@ module slk_pileup
     one_warmup_q <= samples.warmup;
     one_tick_q <= samples.tick;
     one_smooth_index_q <= SMOOTH_INDEX_W'(smooth - SMOOTH_W'(1));
-    one_scaled_q <= LEVEL_W'((PRODUCT_W'(gain) * PRODUCT_W'(noise_history_q[NOISE_TAP-1]))
-        >> LEVEL_SHIFT);
+    one_gain_q <= gain;
+    one_noise_q <= noise_history_q[NOISE_TAP-1];
   end
 
-  // Form the smoothed second difference and the hysteresis
+  // Form the smoothed second difference and scale the noise by the gain
   always_comb begin
-    shape = SHAPE_W'(step_q) - SHAPE_W'(step_history_q[one_smooth_index_q]);
-    level = (one_scaled_q == '0) ? LEVEL_W'(1) : one_scaled_q;
+    shape  = SHAPE_W'(step_q) - SHAPE_W'(step_history_q[one_smooth_index_q]);
+    scaled = LEVEL_W'((PRODUCT_W'(one_gain_q) * PRODUCT_W'(one_noise_q)) >> LEVEL_SHIFT);
   end
 
   always_ff @(posedge clk) begin
@@ -165,13 +167,15 @@ module slk_pileup
     two_warmup_q <= one_warmup_q;
     two_tick_q   <= one_tick_q;
     two_shape_q  <= shape;
-    two_level_q  <= level;
+    two_scaled_q <= scaled;
   end
 
-  // Compare the shape with the hysteresis
+  // Compare the shape with the hysteresis, at least 1
+  // Raising a zero level to 1 only sets its lowest bit, so the floor is an OR ahead of the adds.
   always_comb begin
-    level_minus_shape = signed'({1'b0, two_level_q}) - COMPARE_W'(two_shape_q);
-    level_plus_shape  = signed'({1'b0, two_level_q}) + COMPARE_W'(two_shape_q);
+    level = {two_scaled_q[LEVEL_W-1:1], two_scaled_q[0] || two_scaled_q == '0};
+    level_minus_shape = signed'({1'b0, level}) - COMPARE_W'(two_shape_q);
+    level_plus_shape = signed'({1'b0, level}) + COMPARE_W'(two_shape_q);
   end
 
   always_ff @(posedge clk) begin
