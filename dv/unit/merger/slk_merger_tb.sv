@@ -486,6 +486,69 @@ module slk_merger_tb;
     if (measured > 4 * 96) fail("sustained rate slower than one record every four clocks");
   endtask
 
+  // Move the time base by a large amount in one clock
+  task automatic jump(input time_t amount);
+    @(negedge clk);
+    now = now + amount;
+    record_bus.valid = 1'b0;
+    m_axis_tready = next_ready();
+  endtask
+
+  // Hold records with TREADY low across two jumps of the time base, then
+  // check that they all leave back to back once TREADY rises
+  task automatic long_stall(input time_t first_jump, input time_t second_jump);
+    slk_record_t record;
+    time_t base;
+    int fill[NUM_CHANNELS];
+    int held;
+    int start_sends;
+    longint unsigned open_clock;
+    longint unsigned limit;
+
+    // Queue up to a full queue per channel, ages below the release age
+    ready_mode = READY_LOW;
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) fill[channel] = 1 + below(DEPTH);
+    base = now + 1 - time_t'(400);
+    for (int round = 0; round < DEPTH; round++) begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        if (round < fill[channel]) begin
+          record = make_record(channel, base + SPACING_TIME * time_t'(round), below(64));
+          drive(1'b1, record);
+        end else begin
+          drive(1'b0, '0);
+        end
+      end
+    end
+    idle(L_RELEASE + 20);
+
+    // Jump while the records wait
+    jump(first_jump);
+    idle(30);
+    jump(second_jump);
+    idle(30);
+    held = 0;
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) held += model_count[channel];
+    $display("  stall: %0d records held, time base now %h", held, now);
+    if (held < NUM_CHANNELS) fail($sformatf("only %0d records held in the stall", held));
+
+    // Release them and time the drain
+    ready_mode = READY_HIGH;
+    start_sends = sends;
+    open_clock = clock_count;
+    limit = longint'(4 * held + 16);
+    while (sends < start_sends + held && clock_count - open_clock <= limit) drive(1'b0, '0);
+    if (sends < start_sends + held) begin
+      fail($sformatf(
+           "%0d of %0d held records left within %0d clocks of TREADY",
+           sends - start_sends,
+           held,
+           limit
+           ));
+    end else begin
+      $display("  stall: %0d records left in %0d clocks", held, clock_count - open_clock);
+    end
+  endtask
+
   // Run one phase and report
   task automatic phase_done(input string name);
     drain();
@@ -554,6 +617,17 @@ module slk_merger_tb;
     traffic(2000, 95, READY_RANDOM);
     phase_done("full-queues");
 `endif
+
+    // Records held through jumps of more than 2^47 and 2^48 clocks
+    restart(draw());
+    long_stall(64'h0000_8000_0000_0000 + (draw() & 64'hffff_ffff),
+               64'h0001_0000_0000_0000 + (draw() & 64'hffff_ffff));
+    phase_done("long-stall");
+
+    // Records held while the time base wraps, then through the jumps
+    restart(64'hffff_ffff_ffff_ffff - 64'd200);
+    long_stall(64'h0000_8000_0000_0123, 64'h0001_0000_0000_0456);
+    phase_done("stall-wrap");
 
     // Sustained rate
     restart(64'hffff_ffff_ffff_ffff - 64'd300);
