@@ -72,7 +72,8 @@ module slk_gate_sums
   line_index_t [       READS-1:0]                  read_index_q;
   logic        [       READS-1:0]                  read_done_q;
   logic        [      BASE_W-1:0]                  baseline_q;
-  logic        [       GATES-1:0][     GATE_W-1:0] length_q;
+  logic        [      GATE_W-1:0]                  tail_length_q;
+  logic        [      GATE_W-1:0]                  total_length_q;
   logic                                            tail_empty_q;
   logic                                            short_is_gate_q;
 
@@ -84,7 +85,7 @@ module slk_gate_sums
   logic        [       READS-1:0][   PREFIX_W-1:0] prefix_q;
   logic        [       READS-1:0][BAD_COUNT_W-1:0] bad_count_q;
 
-  logic        [      GATE_W-1:0]                  multiplier_length;
+  logic        [      GATE_W-1:0]                  multiplier_length_q;
   logic        [   PRODUCT_W-1:0]                  product_q;
   logic        [     PRODUCT_W:0]                  rounded_sum;
   logic        [   ROUNDED_W-1:0]                  rounded;
@@ -125,9 +126,8 @@ module slk_gate_sums
       read_index_q[READ_TAIL_BEFORE] <= gate_start + tail_before;
       read_index_q[READ_LONG_END] <= gate_start + long_end;
       baseline_q <= baseline;
-      length_q[GATE_SHORT] <= short_len;
-      length_q[GATE_TAIL] <= tail_len;
-      length_q[GATE_TOTAL] <= long_len;
+      tail_length_q <= tail_len;
+      total_length_q <= long_len;
       tail_empty_q <= tail_len == '0;
       short_is_gate_q <= short_is_gate;
     end
@@ -169,16 +169,19 @@ module slk_gate_sums
   end
 
   // Share one multiplier over the three gate lengths
-  always_comb begin
-    case (step_q)
-      STEP_READ_FIRST: multiplier_length = length_q[GATE_SHORT];
-      STEP_READ_FIRST + 4'd1: multiplier_length = length_q[GATE_TAIL];
-      default: multiplier_length = length_q[GATE_TOTAL];
-    endcase
+  // Load each length one clock ahead of its product, so the multiplier starts from a register.
+  always_ff @(posedge clk) begin
+    if (start && step_q == STEP_IDLE) begin
+      multiplier_length_q <= short_len;
+    end else if (step_q == STEP_READ_FIRST) begin
+      multiplier_length_q <= tail_length_q;
+    end else if (step_q == STEP_READ_FIRST + 4'd1) begin
+      multiplier_length_q <= total_length_q;
+    end
   end
 
   always_ff @(posedge clk) begin
-    product_q <= PRODUCT_W'(multiplier_length) * PRODUCT_W'(baseline_q);
+    product_q <= PRODUCT_W'(multiplier_length_q) * PRODUCT_W'(baseline_q);
   end
 
   // Round n B to two fraction bits, half up
