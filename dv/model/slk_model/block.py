@@ -1,6 +1,9 @@
 """Transaction-level model of the whole block, driven by stim.hex and cmds.txt."""
 
 import bisect
+import concurrent.futures
+import multiprocessing
+import os
 
 import numpy as np
 
@@ -12,6 +15,22 @@ from . import spec
 STATUS_LAG = 24
 DRAIN_CLOCKS = 3000
 PROCESSOR_SPREAD = channel_model.RELEASE_SPREAD + 24
+
+
+def model_jobs():
+    """Worker processes for the channel models, SLK_MODEL_JOBS or the processor count."""
+    wanted = os.environ.get("SLK_MODEL_JOBS")
+    if wanted:
+        return max(1, int(wanted))
+    return min(8, os.cpu_count() or 1)
+
+
+def run_channel(job):
+    """Channel model and its closed events for one lane of a segment."""
+    channel, data, valid, over, inputs = job
+    model = channel_model.ChannelModel(channel, data.tolist(), valid.tolist(), over.tolist(), inputs).run()
+    model.events = channel_model.build_events(model)
+    return model
 
 
 class Schedule:
@@ -312,14 +331,15 @@ class BlockModel:
 
     def run_segment(self, segment):
         self.build_timelines(segment)
-        segment.models = []
-        for ch in range(self.channels):
-            data = segment.data[ch].tolist()
-            valid = segment.valid[ch].tolist()
-            over = segment.over[ch].tolist()
-            model = channel_model.ChannelModel(ch, data, valid, over, segment.inputs[ch]).run()
-            model.events = channel_model.build_events(model)
-            segment.models.append(model)
+        jobs = [(ch, segment.data[ch], segment.valid[ch], segment.over[ch], segment.inputs[ch])
+                for ch in range(self.channels)]
+        workers = min(model_jobs(), len(jobs))
+        if workers > 1:
+            with concurrent.futures.ProcessPoolExecutor(workers, mp_context=multiprocessing.get_context("fork")) as pool:
+                segment.models = list(pool.map(run_channel, jobs))
+        else:
+            segment.models = [run_channel(job) for job in jobs]
+        for ch, model in enumerate(segment.models):
             lost = sum(1 for event in model.events if event["lost"])
             self.log(f"segment {segment.index} channel {ch}: {len(model.triggers)} triggers, "
                      f"{len(model.rejects)} rejected, {lost} lost, {len(model.marks)} pile-up marks")

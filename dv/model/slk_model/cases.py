@@ -535,6 +535,57 @@ def case_apply_under_traffic(seed):
     return case
 
 
+def case_apply_edge(seed):
+    length = 8000
+    case = Case("apply_edge", length, seed, noise=0.0)
+    channels = (0, 1, 2, 3)
+    blocked = spec.default_config()
+    blocked["threshold"] = spec.SAMPLE_MAX
+    case.configure_all(channels, blocked)
+    case.start(channels, thresholds=False)
+    case.cmds.at(2000)
+    for ch in channels:
+        case.configure(ch, spec.default_config())
+
+    # Steps around the copy in clock w + 8, where w is the clock that completes the APPLY write:
+    # channel c steps up in sample w + 8 + c, so channel 0 arms one sample late and fails the
+    # width test, while channel 1 steps in the first sample that the copy governs and triggers
+    written = case.cmds.clock + 3
+    case.apply(0xF)
+    case.cmds.read_log(spec.REG_APPLY)
+    case.cmds.read_log(spec.REG_APPLY)
+    case.meta["apply_written"] = written
+    for ch in channels:
+        lane = case.stim.lanes[ch]
+        lane.add_step(written + spec.APPLY_WAIT + ch, 2000.0)
+        lane.add_step(written + 60 + ch, -2000.0)
+    case.cmds.read_log(spec.REG_APPLY)
+    case.finish(channels, 4000)
+    return case
+
+
+def case_loss_burst(seed):
+    length = 16000
+    case = Case("loss_burst", length, seed)
+    channels = (0, 1, 2, 3)
+    rng = np.random.default_rng(seed)
+    config = spec.default_config()
+    config["holdoff"] = 16
+    case.configure_all(channels, config)
+    case.start(channels)
+
+    # Ten pulses 20 samples apart fill the eight event slots, so the last two are lost, and a
+    # pulse long after the burst opens the next event, which carries AFTER_LOSS
+    for ch in channels:
+        for burst in range(3):
+            start = 3500 + 4000 * burst + 37 * ch + rng.uniform()
+            for index in range(10):
+                case.stim.pulse(ch, start + 20 * index, log_uniform(rng, 1500, 4000), gen.GAMMA)
+            case.stim.pulse(ch, start + 1500, 2000, gen.NEUTRON)
+    case.finish(channels, length - 1500)
+    return case
+
+
 def case_snapshot_clear(seed):
     length = 60000
     case = Case("snapshot_clear", length, seed)
@@ -692,7 +743,9 @@ CASES = {
     "overrange_stuck": case_overrange_stuck, "undershoot": case_undershoot,
     "tables_under_traffic": case_tables_under_traffic, "same_clock": case_same_clock,
     "reset_mid_traffic": case_reset_mid_traffic, "sync": case_sync,
-    "apply_under_traffic": case_apply_under_traffic, "snapshot_clear": case_snapshot_clear,
+    "apply_under_traffic": case_apply_under_traffic, "apply_edge": case_apply_edge,
+    "loss_burst": case_loss_burst,
+    "snapshot_clear": case_snapshot_clear,
     "registers": case_registers,
 }
 MEASUREMENT_CASES = ("pileup_pairs", "pileup_single", "timing", "class_agreement")

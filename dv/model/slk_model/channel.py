@@ -11,6 +11,30 @@ RELEASE_SPREAD = 40
 # Clocks before the earliest copy in which arm activity makes the copy clock depend on the pipeline
 APPLY_QUIET = 24
 
+# Constants held as module names for the sample loop
+SAMPLE_MAX = spec.SAMPLE_MAX
+PREFIX_MASK = spec.PREFIX_MOD - 1
+BAD_MASK = spec.BAD_MOD - 1
+WARMUP_CLOCKS = spec.WARMUP_CLOCKS
+STUCK_MASK = spec.STUCK_WINDOW - 1
+OPEN_DEPTH = spec.OPEN_DEPTH
+BASE_FRAC = spec.BASE_FRAC
+NOISE_SHIFT = spec.NOISE_SHIFT
+SETTLE_MAX = spec.SETTLE_MAX
+IN_WINDOW_RUN = spec.IN_WINDOW_RUN
+EXCURSION_MAX = spec.EXCURSION_MAX
+NOISE_MAX = spec.NOISE_MAX
+HYSTERESIS_LAG = spec.HYSTERESIS_LAG
+PU_QUIET_RUN = spec.PU_QUIET_RUN
+APPLY_WAIT = spec.APPLY_WAIT
+
+
+def channel_settings(config):
+    """Settings the sample loop reads in every clock, as a tuple."""
+    return (config["polarity"], config["threshold"], config["rise"], config["bl_shift"],
+            config["bl_window"] << spec.BASE_FRAC, config["exc_time"],
+            spec.RESEED_FACTOR * config["exc_time"], config["pu_smooth"], config["pu_k"])
+
 
 class ChannelInputs:
     """Everything a channel sees besides its lane, as per-clock arrays and event lists."""
@@ -78,6 +102,7 @@ class ChannelModel:
         excursion = 0
         run_inside = 0
         settled = False
+        noise_now = 0
         seed_pending = False
         self.baseline = [0] * length
         self.baseline_float = [0.0] * length
@@ -136,6 +161,14 @@ class ChannelModel:
         accumulated = 0
         bad_accumulated = 0
         held_x = 0
+        settings = channel_settings(config)
+        baseline_out = self.baseline
+        baseline_float_out = self.baseline_float
+        noise_out = self.noise
+        settled_out = self.settled
+        excursion_out = self.excursion_flag
+        arm_active = self.arm_active
+        busy_out = self.busy
         for t in range(length):
             # Apply copy made in the previous clock
             if copy_clock == t - 1:
@@ -143,7 +176,10 @@ class ChannelModel:
                 if new_config["polarity"] != config["polarity"]:
                     polarity_changed_at = t
                 config = new_config
+                settings = channel_settings(config)
                 self.config_changes.append((t, dict(config)))
+            (polarity, threshold, rise, shift, window, exc_time, reseed_limit, smooth,
+             pu_k) = settings
             while apply_index < len(apply_requests) and apply_requests[apply_index] <= t:
                 if not pending:
                     pending = True
@@ -158,16 +194,16 @@ class ChannelModel:
             # Conditioned sample
             if valid[t]:
                 code = data[t]
-                held_x = spec.SAMPLE_MAX - code if config["polarity"] else code
-                is_over = over[t] or code == 0 or code == spec.SAMPLE_MAX
+                held_x = SAMPLE_MAX - code if polarity else code
+                is_over = over[t] or code == 0 or code == SAMPLE_MAX
                 is_bad = 1 if is_over else 0
             else:
                 is_over = False
                 is_bad = 1
             x[t] = held_x
             bad[t] = is_bad
-            accumulated = (accumulated + held_x) % spec.PREFIX_MOD
-            bad_accumulated = (bad_accumulated + is_bad) % spec.BAD_MOD
+            accumulated = (accumulated + held_x) & PREFIX_MASK
+            bad_accumulated = (bad_accumulated + is_bad) & BAD_MASK
             prefix[t] = accumulated
             bad_prefix[t] = bad_accumulated
             if enabled_bit and run_bit:
@@ -182,7 +218,7 @@ class ChannelModel:
             if polarity_changed_at == t:
                 warmup_start = t
             previous_enable = enabled_bit
-            in_warmup = warmup_start is not None and warmup_start <= t < warmup_start + spec.WARMUP_CLOCKS
+            in_warmup = warmup_start is not None and warmup_start <= t < warmup_start + WARMUP_CLOCKS
             if warmup_start == t:
                 epoch += 1
                 epoch_start.append(t)
@@ -196,7 +232,7 @@ class ChannelModel:
                 stuck_low &= ~clears[clear_index][1]
                 stuck_high &= ~clears[clear_index][2]
                 clear_index += 1
-            if t % spec.STUCK_WINDOW == 0:
+            if not t & STUCK_MASK:
                 toggled = 0
                 last_valid_code = None
                 window_has_valid = False
@@ -209,12 +245,11 @@ class ChannelModel:
             fault_now = (stuck_low | stuck_high) != 0
 
             # Trigger
-            threshold = config["threshold"]
-            rise = config["rise"]
             rise_value = held_x - (x[t - rise] if t >= rise else 0)
             armable = (run_bit and enabled_bit and not pending and not in_warmup
                        and arm is None and t > holdoff_end)
-            queue_full = sum(1 for release in held_release if release > t) >= spec.OPEN_DEPTH
+            queue_full = len(held_release) >= OPEN_DEPTH and sum(
+                1 for release in held_release if release > t) >= OPEN_DEPTH
             if enabled_bit and run_bit:
                 if armable and not queue_full:
                     self.live[t] = 1
@@ -225,7 +260,7 @@ class ChannelModel:
                 arm = {"onset": t, "level": level, "config": config, "base": base,
                        "base_float": base_float, "crossing": None, "epoch": epoch}
             if arm is not None:
-                self.arm_active[t] = True
+                arm_active[t] = True
                 outcome = step_arm(arm, t, x, rise_value)
                 if outcome is not None:
                     arm_config = arm["config"]
@@ -270,20 +305,17 @@ class ChannelModel:
                         last_trigger_end = t
                     arm = None
 
-            busy_now = self.arm_active[t] or t <= busy_end
-            self.busy[t] = busy_now
-            if self.arm_active[t]:
+            busy_now = arm_active[t] or t <= busy_end
+            busy_out[t] = busy_now
+            if arm_active[t]:
                 last_arm_sample = t
 
             # Baseline, noise and excursion on evaluated samples
-            if t % 2 == 0:
-                big_x = held_x << spec.BASE_FRAC
-                shift = config["bl_shift"]
-                window = config["bl_window"] << spec.BASE_FRAC
-                exc_time = config["exc_time"]
+            if not t & 1:
+                big_x = held_x << BASE_FRAC
                 difference = big_x - base
-                inside = abs(difference) <= window
-                reseed = exc_time != 0 and excursion >= spec.RESEED_FACTOR * exc_time and not busy_now
+                inside = -window <= difference <= window
+                reseed = exc_time != 0 and excursion >= reseed_limit and not busy_now
                 if seed_pending or reseed:
                     base = big_x
                     base_float = float(big_x)
@@ -293,29 +325,37 @@ class ChannelModel:
                     seed_pending = False
                 elif not busy_now:
                     if inside:
-                        base = base + baseline_step(difference, shift)
-                        base_float = base_float + (big_x - base_float) / (1 << shift)
-                        noise_acc = noise_acc - (noise_acc >> spec.NOISE_SHIFT) + (abs(difference) >> spec.NOISE_SHIFT)
-                        settle = min(settle + 1, spec.SETTLE_MAX)
-                        run_inside = min(run_inside + 1, spec.IN_WINDOW_RUN)
-                        if run_inside == spec.IN_WINDOW_RUN:
+                        base += (2 * difference + (1 << shift)) >> (shift + 1)
+                        base_float += (big_x - base_float) / (1 << shift)
+                        noise_acc += ((difference if difference >= 0 else -difference) >> NOISE_SHIFT) - (
+                            noise_acc >> NOISE_SHIFT)
+                        if settle < SETTLE_MAX:
+                            settle += 1
+                        if run_inside < IN_WINDOW_RUN:
+                            run_inside += 1
+                        if run_inside == IN_WINDOW_RUN:
                             excursion = 0
                     else:
                         run_inside = 0
-                        excursion = min(excursion + 1, spec.EXCURSION_MAX)
+                        if excursion < EXCURSION_MAX:
+                            excursion += 1
                 settled = settle >= (1 << (shift + 2))
-            self.baseline[t] = base
-            self.baseline_float[t] = base_float
-            self.noise[t] = min(noise_acc + (noise_acc >> 2), spec.NOISE_MAX)
-            self.settled[t] = settled
-            self.excursion_flag[t] = config["exc_time"] != 0 and excursion >= config["exc_time"]
+                noise_now = noise_acc + (noise_acc >> 2)
+                if noise_now > NOISE_MAX:
+                    noise_now = NOISE_MAX
+            baseline_out[t] = base
+            baseline_float_out[t] = base_float
+            noise_out[t] = noise_now
+            settled_out[t] = settled
+            excursion_out[t] = exc_time != 0 and excursion >= exc_time
 
             # Pile-up detector
-            smooth = config["pu_smooth"]
             p_value = (held_x - (x[t - 1] if t >= 1 else 0)) - (
                 (x[t - smooth] if t >= smooth else 0) - (x[t - smooth - 1] if t >= smooth + 1 else 0))
-            lagged = self.noise[t - spec.HYSTERESIS_LAG] if t >= spec.HYSTERESIS_LAG else 0
-            hysteresis = max(1, (config["pu_k"] * lagged) >> 14)
+            lagged = noise_out[t - HYSTERESIS_LAG] if t >= HYSTERESIS_LAG else 0
+            hysteresis = (pu_k * lagged) >> 14
+            if hysteresis < 1:
+                hysteresis = 1
             if p_value > 0 and previous_p <= 0:
                 pu_start = t
             previous_p = p_value
@@ -323,11 +363,11 @@ class ChannelModel:
                 pu_state = 0
                 pu_quiet = 0
             else:
-                if abs(p_value) <= hysteresis:
+                if -hysteresis <= p_value <= hysteresis:
                     pu_quiet += 1
                 else:
                     pu_quiet = 0
-                if pu_state != 0 and pu_quiet >= spec.PU_QUIET_RUN:
+                if pu_state != 0 and pu_quiet >= PU_QUIET_RUN:
                     pu_state = 0
                     pu_quiet = 0
                 elif pu_state == 0:
@@ -347,7 +387,7 @@ class ChannelModel:
 
             # Copy the shadow in the first idle clock at least APPLY_WAIT after the write completed,
             # which is the clock before the request became pending
-            if (pending and t >= pending_since - 1 + spec.APPLY_WAIT and arm is None
+            if (pending and t >= pending_since - 1 + APPLY_WAIT and arm is None
                     and last_trigger_end + spec.L_DEC < t and all(release <= t for release in held_release)):
                 copy_clock = t
                 pending = False
@@ -358,7 +398,7 @@ class ChannelModel:
             self.pending_flag[t] = pending or copy_clock == t
 
             # Window end for stuck bits
-            if t % spec.STUCK_WINDOW == spec.STUCK_WINDOW - 1 and window_has_valid:
+            if t & STUCK_MASK == STUCK_MASK and window_has_valid:
                 for bit in range(13):
                     above = toggled >> (bit + 1)
                     if not (toggled >> bit) & 1 and above:

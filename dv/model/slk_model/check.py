@@ -56,9 +56,10 @@ def compare_fields(actual, expected, ignore=()):
 
 
 class Checker:
-    def __init__(self, casedir, report):
+    def __init__(self, casedir, report, model=None):
         self.casedir = casedir
         self.report = report
+        self.model = model
 
     def path(self, name):
         return os.path.join(self.casedir, name)
@@ -72,7 +73,8 @@ class Checker:
         data, valid, over = files.read_stim(self.path("stim.hex"))
         commands = files.read_commands(self.path("cmds.txt"))
         report.info(f"{data.shape[1]} stimulus lines, {len(commands)} commands")
-        self.model = block.BlockModel(data, valid, over, commands).run()
+        if self.model is None:
+            self.model = block.BlockModel(data, valid, over, commands).run()
         for segment in self.model.segments:
             for text in segment.notes:
                 report.note(text)

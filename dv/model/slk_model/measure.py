@@ -84,9 +84,9 @@ def matched_events(model, segment_records):
     return pairs
 
 
-def measure_exactness(casedir, result):
+def measure_exactness(casedir, model, result):
     report = check.Report(limit=20)
-    check.Checker(casedir, report).run()
+    check.Checker(casedir, report, model).run()
     result.target("exactness (bit-exact with the fixed-point model)", report.errors, "0 mismatches",
                   report.errors == 0, " mismatches")
 
@@ -261,7 +261,7 @@ def main(argv=None):
         print(f"FAIL measure {args.case}: {problem}", flush=True)
         return 1
     log(f"{args.case}: {sum(len(rtl) for rtl in segments)} records, {len(truth)} pulses in the truth")
-    measure_exactness(args.casedir, result)
+    measure_exactness(args.casedir, model, result)
     if args.case in ("rate", "stall"):
         measure_rate(args.casedir, model, segments, result, args.case == "stall")
     elif args.case == "class_agreement":
