@@ -198,6 +198,10 @@ dead times are split into two 24-bit halves with a carry flop. The snapshot
 takes the upper half with the pending carry already added, so it equals what a
 single 48-bit counter would show.
 
+The merger's sent and drop reports are registered once before they reach the
+counters, so a record is counted one clock after its handshake or drop. The
+other counters take their strobes in the clock they arrive.
+
 RAMs and macros
 ---------------
 

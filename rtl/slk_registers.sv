@@ -220,6 +220,14 @@ module slk_registers
   logic threshold_read;
   logic threshold_write;
 
+  // Merger reports, registered once
+  logic drop_valid_q;
+  logic [CHANNEL_W-1:0] drop_channel_q;
+  logic sent_valid_q;
+  logic [CHANNEL_W-1:0] sent_channel_q;
+  slk_class_e sent_class_q;
+  logic sent_pileup_q;
+
   // Read words
   logic [31:0] global_word;
   logic [31:0] read_word;
@@ -405,6 +413,25 @@ module slk_registers
   assign threshold_table.swap = command_q[COMMAND_SWAP];
   assign threshold_table.bin_base = bin_base_q;
 
+  // Register the merger reports before counting
+  // Counting a record one clock after its send or drop keeps m_axis_tready out of the counter adds.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drop_valid_q <= 1'b0;
+      sent_valid_q <= 1'b0;
+    end else begin
+      drop_valid_q <= drop_valid;
+      sent_valid_q <= sent_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    drop_channel_q <= drop_channel;
+    sent_channel_q <= sent_channel;
+    sent_class_q   <= sent_class;
+    sent_pileup_q  <= sent_pileup;
+  end
+
   // Serve each channel
   for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : gen_channel
     logic [EVENT_COUNTERS-1:0] event_increment;
@@ -468,16 +495,16 @@ module slk_registers
     end
 
     // Gather the counter increments
-    assign sent_here = sent_valid && sent_channel == CHANNEL_W'(channel);
+    assign sent_here = sent_valid_q && sent_channel_q == CHANNEL_W'(channel);
     assign event_increment[COUNT_TRIGGERS] = ctrl[channel].strobe.trigger;
     assign event_increment[COUNT_REJECTED] = ctrl[channel].strobe.rejected;
     assign event_increment[COUNT_LOST] = ctrl[channel].strobe.lost;
-    assign event_increment[COUNT_DROPPED] = drop_valid && drop_channel == CHANNEL_W'(channel);
-    assign event_increment[COUNT_GAMMA] = sent_here && sent_class == CLASS_GAMMA;
-    assign event_increment[COUNT_NEUTRON] = sent_here && sent_class == CLASS_NEUTRON;
-    assign event_increment[COUNT_AMBIGUOUS] = sent_here && sent_class == CLASS_AMBIGUOUS;
-    assign event_increment[COUNT_INVALID] = sent_here && sent_class == CLASS_INVALID;
-    assign event_increment[COUNT_PILEUP_FLAGGED] = sent_here && sent_pileup;
+    assign event_increment[COUNT_DROPPED] = drop_valid_q && drop_channel_q == CHANNEL_W'(channel);
+    assign event_increment[COUNT_GAMMA] = sent_here && sent_class_q == CLASS_GAMMA;
+    assign event_increment[COUNT_NEUTRON] = sent_here && sent_class_q == CLASS_NEUTRON;
+    assign event_increment[COUNT_AMBIGUOUS] = sent_here && sent_class_q == CLASS_AMBIGUOUS;
+    assign event_increment[COUNT_INVALID] = sent_here && sent_class_q == CLASS_INVALID;
+    assign event_increment[COUNT_PILEUP_FLAGGED] = sent_here && sent_pileup_q;
     assign event_increment[COUNT_OVER_RANGE] = ctrl[channel].strobe.over_range;
     assign event_increment[COUNT_MISSING] = ctrl[channel].strobe.missing;
 
