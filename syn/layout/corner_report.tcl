@@ -1,0 +1,86 @@
+# Corner and routing figures after the final extraction
+
+set figures_file [file join $::env(REPORTS_DIR) 6_signoff.txt]
+set figures [open $figures_file w]
+
+# Read the slack column of an endpoint report
+proc endpoint_slacks {file_name} {
+  set slacks {}
+  set channel [open $file_name r]
+  foreach line [split [read $channel] "\n"] {
+    if {[regexp {\s(-?[\d.]+)\s+\((MET|VIOLATED)\)\s*$} $line -> slack]} {
+      lappend slacks $slack
+    }
+  }
+  close $channel
+  return $slacks
+}
+
+# Time each corner for setup and hold
+set scratch [file join $::env(REPORTS_DIR) 6_signoff_ends.tmp]
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    report_checks -corner $corner -path_delay $delay -format end -group_path_count 1000000 \
+      -endpoint_path_count 1 > $scratch
+    set slacks [endpoint_slacks $scratch]
+    set worst none
+    set total 0.0
+    foreach slack $slacks {
+      if {$worst eq "none" || $slack < $worst} {
+        set worst $slack
+      }
+      if {$slack < 0} {
+        set total [expr {$total + $slack}]
+      }
+    }
+    puts $figures [format "timing %s %s ends %d worst %s tns %.2f" $corner $check [llength $slacks] \
+      $worst $total]
+    report_checks -corner $corner -path_delay $delay -group_path_count 1 -fields {fanout} \
+      > [file join $::env(REPORTS_DIR) 6_signoff_${corner}_${check}.rpt]
+  }
+}
+file delete $scratch
+
+# Count the signal nets without wires
+set block [ord::get_db_block]
+set nets 0
+set open_nets {}
+foreach net [$block getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins < 2} {
+    continue
+  }
+  incr nets
+  if {[$net getWire] eq "NULL"} {
+    lappend open_nets [$net getName]
+  }
+}
+puts $figures "nets $nets unrouted [llength $open_nets]"
+foreach name [lrange $open_nets 0 19] {
+  puts $figures "unrouted_net $name"
+}
+
+# Record area and use of the core
+set core_area [expr {[[$block getCoreArea] area] / double([$block getDbUnitsPerMicron]) ** 2}]
+set cell_area 0.0
+set cells 0
+set macros 0
+foreach instance [$block getInsts] {
+  set master [$instance getMaster]
+  if {[$master isFiller] || [$master getType] in {CORE_SPACER ENDCAP ENDCAP_PRE ENDCAP_POST CORE_WELLTAP}} {
+    continue
+  }
+  incr cells
+  if {[$master isBlock]} {
+    incr macros
+  }
+  set cell_area [expr {$cell_area + [$master getWidth] * double([$master getHeight]) \
+    / double([$block getDbUnitsPerMicron]) ** 2}]
+}
+puts $figures [format "cells %d macros %d area %.1f core %.1f utilization %.3f" $cells $macros \
+  $cell_area $core_area [expr {$cell_area / $core_area}]]
+close $figures
+puts "signoff figures in $figures_file"
