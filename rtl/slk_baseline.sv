@@ -25,6 +25,8 @@ module slk_baseline
   localparam int unsigned COMPARE_W = BOUND_W + BASE_FRAC_W;
   localparam int unsigned NOISE_STEP_W = BASE_W - NOISE_SHIFT;
   localparam int unsigned SHIFT_AMOUNT_W = 5;
+  localparam int unsigned CUT_W = 16;
+  localparam int unsigned CUT_SUM_W = CUT_W + 2;
   localparam logic [SETTLE_W-1:0] SETTLE_MAX = '1;
   localparam logic [EXCURSION_W-1:0] EXCURSION_MAX = '1;
   localparam logic [RUN_W-1:0] RUN_FULL = RUN_W'(IN_WINDOW_RUN);
@@ -48,6 +50,16 @@ module slk_baseline
   logic signed [BOUND_W-1:0] one_lower_q;
   logic [3:0] one_shift_q;
   logic [TIME_FIELD_W-1:0] one_time_q;
+  logic [BASE_W-1:0] one_level_high_q;
+  logic [CUT_W-1:0] one_cut_mask_q;
+  logic signed [CUT_SUM_W-1:0] one_cut_floor_q;
+  logic signed [CUT_SUM_W-1:0] one_cut_ceiling_q;
+
+  logic [BASE_W-1:0] sample_level;
+  logic [CUT_W-1:0] cut_unit;
+  logic [CUT_W-1:0] cut_mask;
+  logic [CUT_W-1:0] cut_half;
+  logic [CUT_W-1:0] level_low;
 
   logic [BASE_W-1:0] level;
   // The noise update reads only floor(|D| / 256), so the low difference bits go unused
@@ -58,9 +70,9 @@ module slk_baseline
   logic [NOISE_STEP_W-1:0] noise_step;
   logic above;
   logic below;
-  logic signed [DIFF_W-1:0] baseline_step;
-  logic [31:0] difference_padded;
-  logic baseline_round;
+  logic [CUT_W-1:0] base_low;
+  logic round_down;
+  logic round_up;
   logic [BASE_W-1:0] accumulator_decayed;
   logic [SETTLE_W-1:0] settle_next;
   logic [EXCURSION_W-1:0] excursion_next;
@@ -74,8 +86,13 @@ module slk_baseline
   logic two_busy_q;
   logic two_inside_q;
   logic [SAMPLE_W-1:0] two_sample_q;
-  logic signed [DIFF_W-1:0] two_baseline_step_q;
-  logic two_baseline_round_q;
+  logic [BASE_W-1:0] two_level_high_q;
+  logic [BASE_W-1:0] two_base_high_q;
+  logic two_round_down_q;
+  logic two_round_up_q;
+  logic [BASE_W-1:0] step_sum;
+  logic [BASE_W-2:0] step_carry;
+  logic [BASE_W-1:0] baseline_next;
   logic [BASE_W-1:0] two_accumulator_decayed_q;
   logic [NOISE_STEP_W-1:0] two_noise_step_q;
   logic [SETTLE_W-1:0] two_settle_next_q;
@@ -84,6 +101,15 @@ module slk_baseline
   logic two_settled_next_q;
   logic two_settled_keep_q;
   logic [TIME_FIELD_W-1:0] two_time_q;
+
+  // Split the scaled sample at the cut of the shift
+  always_comb begin
+    sample_level = {sample, BASE_FRAC_W'(0)};
+    cut_unit = CUT_W'(1) << shift;
+    cut_mask = ~(CUT_W'('1) << shift);
+    cut_half = cut_unit >> 1;
+    level_low = sample_level[CUT_W-1:0] & cut_mask;
+  end
 
   // Precompute the window bounds and the scaled sample
   always_ff @(posedge clk) begin
@@ -95,13 +121,17 @@ module slk_baseline
   end
 
   always_ff @(posedge clk) begin
-    one_seed_q   <= warmup_seed;
-    one_busy_q   <= busy;
+    one_seed_q <= warmup_seed;
+    one_busy_q <= busy;
     one_sample_q <= sample;
-    one_upper_q  <= BOUND_W'(sample) + BOUND_W'(window);
-    one_lower_q  <= signed'(BOUND_W'(sample)) - signed'(BOUND_W'(window));
-    one_shift_q  <= shift;
-    one_time_q   <= excursion_time;
+    one_upper_q <= BOUND_W'(sample) + BOUND_W'(window);
+    one_lower_q <= signed'(BOUND_W'(sample)) - signed'(BOUND_W'(window));
+    one_shift_q <= shift;
+    one_time_q <= excursion_time;
+    one_level_high_q <= sample_level >> shift;
+    one_cut_mask_q <= cut_mask;
+    one_cut_floor_q <= CUT_SUM_W'(level_low) + CUT_SUM_W'(cut_half);
+    one_cut_ceiling_q <= (shift == '0) ? '1 : CUT_SUM_W'(level_low) - CUT_SUM_W'(cut_half);
   end
 
   // Compare against the window and decay the state
@@ -113,10 +143,10 @@ module slk_baseline
                                             : level_minus_base[BASE_W-1:NOISE_SHIFT];
     above = COMPARE_W'(baseline_q) > {one_upper_q, BASE_FRAC_W'(0)};
     below = !one_lower_q[BOUND_W-1] && COMPARE_W'(baseline_q) < {one_lower_q, BASE_FRAC_W'(0)};
-    // Round D / 2^k half up: the bit below the cut is the carry-in of the update add
-    baseline_step = signed'(level_minus_base) >>> one_shift_q;
-    difference_padded = 32'(level_minus_base);
-    baseline_round = (one_shift_q != '0) && difference_padded[5'(one_shift_q)-5'd1];
+    // Round the step from the bits below the cut
+    base_low = baseline_q[CUT_W-1:0] & one_cut_mask_q;
+    round_down = one_cut_floor_q < signed'(CUT_SUM_W'(base_low));
+    round_up = one_cut_ceiling_q >= signed'(CUT_SUM_W'(base_low));
     accumulator_decayed = accumulator_q - (accumulator_q >> NOISE_SHIFT);
     settle_next = (settle_q == SETTLE_MAX) ? settle_q : settle_q + SETTLE_W'(1);
     excursion_next = (excursion_q == EXCURSION_MAX) ? excursion_q : excursion_q + EXCURSION_W'(1);
@@ -139,8 +169,10 @@ module slk_baseline
     two_busy_q <= one_busy_q;
     two_inside_q <= !above && !below;
     two_sample_q <= one_sample_q;
-    two_baseline_step_q <= baseline_step;
-    two_baseline_round_q <= baseline_round;
+    two_level_high_q <= one_level_high_q;
+    two_base_high_q <= baseline_q >> one_shift_q;
+    two_round_down_q <= round_down;
+    two_round_up_q <= round_up;
     two_accumulator_decayed_q <= accumulator_decayed;
     two_noise_step_q <= noise_step;
     two_settle_next_q <= settle_next;
@@ -149,6 +181,15 @@ module slk_baseline
     two_settled_next_q <= (settle_next >> settle_shift) != '0;
     two_settled_keep_q <= (settle_q >> settle_shift) != '0;
     two_time_q <= one_time_q;
+  end
+
+  // Add the step to the baseline in carry-save form with one carry-propagate add
+  always_comb begin
+    step_sum = baseline_q ^ two_level_high_q ^ ~two_base_high_q;
+    step_carry = (baseline_q[BASE_W-2:0] & two_level_high_q[BASE_W-2:0])
+        | (baseline_q[BASE_W-2:0] & ~two_base_high_q[BASE_W-2:0])
+        | (two_level_high_q[BASE_W-2:0] & ~two_base_high_q[BASE_W-2:0]);
+    baseline_next = step_sum + {step_carry, !two_round_down_q} + BASE_W'(two_round_up_q);
   end
 
   // Apply the update of an evaluated sample
@@ -172,8 +213,7 @@ module slk_baseline
       end else if (two_busy_q) begin
         settled_q <= two_settled_keep_q;
       end else if (two_inside_q) begin
-        baseline_q <= BASE_W'(DIFF_W'(baseline_q) + unsigned'(two_baseline_step_q)
-                              + DIFF_W'(two_baseline_round_q));
+        baseline_q <= baseline_next;
         accumulator_q <= two_accumulator_decayed_q + BASE_W'(two_noise_step_q);
         settle_q <= two_settle_next_q;
         run_q <= two_run_next_q;
