@@ -757,7 +757,9 @@ Register map
 
 Every register is 32 bits wide and word aligned. An access completes with
 exactly two wait states: ``pready`` is high in the third clock of the access
-phase. A write takes effect at the end of that clock. ``pstrb`` selects the
+phase. A write takes effect at the end of that clock. A read returns the
+contents as they stand in the clock before the one with ``pready``, the second
+clock of the access phase. ``pstrb`` selects the
 bytes written, and a write with ``pstrb`` = 0 to a writable register is a
 legal no-op.
 
@@ -1013,6 +1015,7 @@ Status and counters of channel *c*, all at the same window:
      - ``CHANNEL_STATUS``
      - RO
      - [0] ``EXCURSION``, [1] ``WARMUP``, [2] ``SETTLED``, [3] ``IDLE``
+       (nothing of this channel in flight; see `Time base and sync`_)
    * - 0xA0
      - ``TRIGGERS``
      - RO
