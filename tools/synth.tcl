@@ -2,13 +2,13 @@
 
 # Read the options
 # Words come in pairs: -top T -out DIR -list F.f -lib L -lef L -sdc S
-# -param N=V -define N -dont_use P -threads N. Repeat a word for more.
-array set option {-threads 1 -top {} -out {} -list {} -lib {} -lef {} -sdc {} -param {} -define {} -dont_use {}}
+# -param N=V -define N -dont_use P -threads N -stages DIR. Repeat a word for more.
+array set option {-threads 1 -stages {} -top {} -out {} -list {} -lib {} -lef {} -sdc {} -param {} -define {} -dont_use {}}
 foreach {word value} $argv {
   if {![info exists option($word)]} {
     error "synth.tcl: unknown option $word"
   }
-  if {$word eq "-threads"} {
+  if {$word eq "-threads" || $word eq "-stages"} {
     set option($word) $value
   } else {
     lappend option($word) $value
@@ -72,7 +72,12 @@ set_thread_count $option(-threads)
 foreach sdc $option(-sdc) {
   read_sdc $sdc
 }
-synthesize
+# Keep the inner stages for the equivalence checker where asked
+if {$option(-stages) ne ""} {
+  synthesize -stages $option(-stages)
+} else {
+  synthesize
+}
 
 # Write the netlist and the reports
 write_netlist $out/netlist.v

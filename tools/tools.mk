@@ -29,3 +29,25 @@ SYNTH_RUN = gatesyn tools/synth.tcl -top $(1) -out $(8) -threads $(9) $(addprefi
 # Check the synthesis reports and print the figures
 # $(1) top, $(2) output folder, $(3) log, $(4) expected macros as cell:count
 SYNTH_CHECK = python3 tools/synth_report.py --top $(1) --dir $(2) --log $(3) $(addprefix --macro ,$(4))
+
+# Write the inner stages of synthesis for the equivalence checker
+# $(1) folder, added behind SYNTH_RUN
+SYNTH_STAGES = -stages $(1)
+
+# Layout by the OpenROAD flow scripts with the team's router in place of openroad
+LAYOUT_FLOW := $(or $(FLOW_HOME),/opt/orfs/flow)/Makefile
+LAYOUT_TOOL = $(shell command -v laypnr)
+
+# Lay out one unit from its netlist
+# $(1) top, $(2) netlist, $(3) layout config, $(4) work folder, $(5) threads
+LAYOUT_RUN = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS make -f $(LAYOUT_FLOW) DESIGN_CONFIG=$(abspath $(3)) \
+	DESIGN_NAME=$(1) SYNTH_NETLIST_FILES=$(abspath $(2)) WORK_HOME=$(abspath $(4)) \
+	OPENROAD_EXE=$(LAYOUT_TOOL) NUM_CORES=$(5)
+
+# Prove a routed netlist equal to its RTL, macros compared at their pins
+# $(1) top, $(2) work folder, $(3) routed netlist, $(4) synthesis stages, $(5) cell libraries,
+# $(6) macros, $(7) top parameters, $(8) sources
+EQUIV_RUN = tools/equivalence.sh $(1) $(2) $(3) $(4) '$(5)' '$(6)' '$(7)' $(8)
+
+# Gate-level runs on the team simulator: specify blocks off, four states from the start
+GATE_SIM_OPTIONS := -nospecify
