@@ -37,7 +37,7 @@ include $(sort $(wildcard dv/unit/*/unit.mk)) $(wildcard dv/tb/top.mk)
 
 T ?= $(TESTS)
 
-.PHONY: ci lint elab test coverage formal synth mutants clean versions
+.PHONY: ci lint elab test coverage formal synth pnr mutants clean versions
 
 ci: lint test elab
 
@@ -234,6 +234,103 @@ endef
 $(foreach top,$(DESIGN_TOPS),$(eval $(call synth_rules,$(top))))
 
 synth: $(addprefix synth-,$(DESIGN_TOPS))
+
+# Layout unit by unit, equivalence of the routed netlists and gate-level checks
+# Past 40,000 cells a unit is laid out at a reduced size: the register file
+# with 8 channels.
+PNR_UNITS := slk_channel_layout slk_event_processor_layout slk_merger_layout slk_timebase slk_registers_layout
+PNR_LISTS := $(DESIGN_LIST) syn/layout/slk_layout.f
+PNR_SOURCES := $(MODEL_FILES) $(DESIGN_FILES) $(call list_sources,syn/layout/slk_layout.f)
+PNR_CONFIG := syn/layout/config.mk
+PNR_THREADS := $(SYNTH_THREADS)
+slk_channel_layout_MACROS := fakeram7_256x32:2
+slk_event_processor_layout_MACROS := fakeram7_256x32:4
+slk_merger_layout_MACROS := fakeregfile_128x64:4
+slk_registers_layout_PARAMS := NUM_CHANNELS=8
+CELL_EQUIV_LIBS := $(filter-out $(foreach macro,$(MACRO_CELLS),%/$(macro).lib),$(SYNTH_LIBS))
+CELL_MODELS := $(wildcard $(ASAP7)/verilog/stdcell/*RVT*.v) $(ASAP7)/verilog/stdcell/empty.v
+GATE_NETLIST := $(BUILD)/synth/slk_top/netlist.v
+GATE_DIR := $(BUILD)/pnr/gate
+GATE_CASE := registers
+GATE_CASE_CLOCKS := 20000
+
+# Shell function that writes a step's status word and its time in seconds
+# mark STATUS START FILE
+STEP_MARK = mark() { if [ $$1 -eq 0 ]; then word=PASS; else word=FAIL; fi; echo "$$word $$(($$(date +%s) - $$2))" > $$3; }
+
+# Each unit: synthesis with stages, layout, sign-off figures, equivalence
+define pnr_rules
+pnr-$(1):
+	@$$(STEP_MARK); dir=$(BUILD)/pnr/$(1); rm -rf $$$$dir; mkdir -p $$$$dir/synth $$$$dir/status; \
+	echo "pnr: $(1) synthesis"; start=$$$$(date +%s); status=0; \
+	{ $(call SYNTH_RUN,$(1),$(PNR_LISTS),$(SYNTH_LIBS),$(SYNTH_LEFS),$(SYNTH_CONSTRAINTS),$($(1)_PARAMS),$(SYNTH_DONT_USE),$$$$dir/synth,$(PNR_THREADS)) \
+	  $(call SYNTH_STAGES,$$$$dir/synth/stages) > $$$$dir/synth/synth.log 2>&1 \
+	  && $(call SYNTH_CHECK,$(1),$$$$dir/synth,$$$$dir/synth/synth.log,$($(1)_MACROS)); } || status=$$$$?; \
+	mark $$$$status $$$$start $$$$dir/status/synth; \
+	if [ $$$$status -eq 0 ]; then \
+	  echo "pnr: $(1) layout"; start=$$$$(date +%s); \
+	  $(call LAYOUT_RUN,$(1),$$$$dir/synth/netlist.v,$(PNR_CONFIG),$$$$dir/flow,$(PNR_THREADS)) \
+	    > $$$$dir/flow.log 2>&1 || { status=$$$$?; tail -20 $$$$dir/flow.log; }; \
+	  mark $$$$status $$$$start $$$$dir/status/layout; \
+	fi; \
+	routed=$$$$dir/flow/results/asap7/$(1)/base/6_final.v; \
+	if [ -f $$$$routed ]; then \
+	  start=$$$$(date +%s); status=0; \
+	  $(call EQUIV_RUN,$(1),$$$$dir/eq,$$$$routed,$$$$dir/synth/stages,$(CELL_EQUIV_LIBS),$(MACRO_CELLS),$($(1)_PARAMS),$(PNR_SOURCES)) \
+	    || status=$$$$?; \
+	  mark $$$$status $$$$start $$$$dir/status/equivalence; \
+	fi
+	@python3 scripts/pnr_summary.py --build $(BUILD) --unit $(1) --out $(BUILD)/pnr/$(1)/summary.txt
+
+.PHONY: pnr-$(1)
+endef
+
+$(foreach unit,$(PNR_UNITS),$(eval $(call pnr_rules,$(unit))))
+
+# Netlist of the whole block from make synth, renamed for the testbench wrapper
+$(GATE_DIR)/slk_top_netlist.v: $(GATE_NETLIST)
+	@mkdir -p $(@D)
+	@sed 's/^module slk_top(/module slk_top_netlist(/' $< > $@
+
+# Reset from unknown state with every control output known afterwards
+pnr-gate-reset: $(GATE_NETLIST)
+	@$(STEP_MARK); dir=$(GATE_DIR)/reset; rm -rf $$dir; mkdir -p $$dir $(GATE_DIR)/status; \
+	echo "pnr: gate-level reset from unknown state"; start=$$(date +%s); status=0; \
+	$(call SIM_TEAM_RUN,slk_gate_reset_tb,$(GATE_SIM_OPTIONS) $(CELL_MODELS) $(MODEL_FILES) $(GATE_NETLIST) \
+	  dv/gate/slk_gate_reset_tb.sv,1,,,$$dir/cache) > $$dir/run.log 2>&1 || status=$$?; \
+	grep -E '^(progress|PASS|FAIL|ERROR)' $$dir/run.log || true; \
+	grep -q '^PASS' $$dir/run.log && ! grep -Eq '^(FAIL|ERROR)' $$dir/run.log || status=1; \
+	mark $$status $$start $(GATE_DIR)/status/reset
+
+# One short top-level case on the netlist, checked against the model
+pnr-gate-top: $(GATE_DIR)/slk_top_netlist.v $(TOP_CASES)/$(GATE_CASE)/cmds.txt
+	@$(STEP_MARK); dir=$(GATE_DIR)/top_$(GATE_CASE); rm -rf $$dir; mkdir -p $$dir $(GATE_DIR)/status; \
+	echo "pnr: gate-level top case $(GATE_CASE)"; start=$$(date +%s); status=0; \
+	$(call SIM_TEAM_RUN,slk_tb_top,$(GATE_SIM_OPTIONS) $(CELL_MODELS) rtl/slk_pkg.sv $(MODEL_FILES) \
+	  $(GATE_DIR)/slk_top_netlist.v dv/tb/slk_tb_netlist.sv -f dv/tb/slk_tb_top.f,1, \
+	  +case=$(TOP_CASES)/$(GATE_CASE) +out=$$dir +max_clocks=$(GATE_CASE_CLOCKS),,$(GATE_DIR)/cache) \
+	  > $$dir/run.log 2>&1 || status=$$?; \
+	grep -E '^(PASS|FAIL|ERROR)' $$dir/run.log || true; \
+	for file in stim.hex cmds.txt truth.json case.json; do \
+	  if [ -e $(TOP_CASES)/$(GATE_CASE)/$$file ]; then ln -sf $(CURDIR)/$(TOP_CASES)/$(GATE_CASE)/$$file $$dir/; fi; \
+	done; \
+	if [ $$status -eq 0 ]; then \
+	  (cd dv/model && $(TOP_PYTHON) -m slk_model.check $(CURDIR)/$$dir) > $$dir/check.log 2>&1 || status=$$?; \
+	  grep -v '^model:' $$dir/check.log || true; \
+	  grep -q '^PASS' $$dir/check.log || status=1; \
+	fi; \
+	grep -q '^PASS' $$dir/run.log && ! grep -Eq '^(FAIL|ERROR)' $$dir/run.log || status=1; \
+	mark $$status $$start $(GATE_DIR)/status/top_$(GATE_CASE)
+
+pnr-gate: synth-slk_top
+	@$(MAKE) --no-print-directory pnr-gate-reset pnr-gate-top
+
+# Everything of make pnr; it fails on any unmet check
+pnr: $(addprefix pnr-,$(PNR_UNITS)) pnr-gate
+	@mkdir -p $(BUILD)/pnr
+	@python3 scripts/pnr_summary.py --build $(BUILD) $(addprefix --unit ,$(PNR_UNITS)) --gate --out $(BUILD)/pnr/summary.txt
+
+.PHONY: pnr pnr-gate pnr-gate-reset pnr-gate-top
 
 # Deliberate faults from dv/mutants/mutants.tsv, each run in its own copy of the tree
 MUTANT_JOBS ?= 2

@@ -1,0 +1,172 @@
+#!/usr/bin/env python3
+"""Layout sign-off summary of the units and the gate-level checks"""
+
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold")
+TIMING = re.compile(r"^timing (\S+) (setup|hold) ends (\d+) worst (\S+) tns (-?[\d.]+)$")
+NETS = re.compile(r"^nets (\d+) unrouted (\d+)$")
+CELLS = re.compile(r"^cells (\d+) macros (\d+) area ([\d.]+) core ([\d.]+) utilization ([\d.]+)$")
+STEPS = ("synth", "layout", "equivalence")
+GATE_RUNS = ("reset", "top_registers")
+
+
+class Missing(Exception):
+    pass
+
+
+def read_text(path):
+    if not path.is_file():
+        raise Missing(f"missing {path}")
+    return path.read_text()
+
+
+def read_status(folder, step):
+    path = folder / "status" / step
+    if not path.is_file():
+        return "missing", None
+    words = path.read_text().split()
+    seconds = int(words[1]) if len(words) > 1 and words[1].isdigit() else None
+    return (words[0] if words else "missing"), seconds
+
+
+def read_signoff(path):
+    text = read_text(path)
+    figures = {"timing": {}}
+    for line in text.splitlines():
+        match = TIMING.match(line)
+        if match:
+            corner, check, ends, worst, tns = match.groups()
+            figures["timing"][(corner, check)] = (int(ends), None if worst == "none" else float(worst),
+                                                  float(tns))
+            continue
+        match = NETS.match(line)
+        if match:
+            figures["nets"], figures["unrouted"] = int(match.group(1)), int(match.group(2))
+            continue
+        match = CELLS.match(line)
+        if match:
+            figures["cells"], figures["macros"] = int(match.group(1)), int(match.group(2))
+            figures["area"], figures["core"] = float(match.group(3)), float(match.group(4))
+            figures["utilization"] = float(match.group(5))
+            continue
+        if line.startswith("unrouted_net "):
+            continue
+        raise Missing(f"unparsed line in {path}: {line}")
+    for key in ("nets", "cells"):
+        if key not in figures:
+            raise Missing(f"no {key} line in {path}")
+    return figures
+
+
+def read_drc(path):
+    metrics = json.loads(read_text(path))
+    key = "detailedroute__route__drc_errors"
+    if key not in metrics:
+        raise Missing(f"no {key} in {path}")
+    return int(metrics[key])
+
+
+def unit_summary(build, unit):
+    folder = build / "pnr" / unit
+    failures = []
+    row = {"unit": unit}
+    for step in STEPS:
+        status, seconds = read_status(folder, step)
+        row[step] = status
+        row[f"{step}_s"] = seconds
+        if status != "PASS":
+            failures.append(f"{unit}: {step} {status}")
+    flow = folder / "flow"
+    try:
+        signoff = read_signoff(flow / "reports" / "asap7" / unit / "base" / "6_signoff.txt")
+        row.update(signoff)
+        if signoff["nets"] == 0 or signoff["unrouted"] != 0:
+            failures.append(f"{unit}: {signoff['unrouted']} of {signoff['nets']} nets unrouted")
+        for corner in CORNERS:
+            for check in CHECKS:
+                if (corner, check) not in signoff["timing"]:
+                    failures.append(f"{unit}: no {check} timing at {corner}")
+                    continue
+                ends, worst, tns = signoff["timing"][(corner, check)]
+                if ends == 0 or worst is None:
+                    failures.append(f"{unit}: no timed ends for {check} at {corner}")
+                elif worst < 0:
+                    report = flow / "reports" / "asap7" / unit / "base" / f"6_signoff_{corner}_{check}.rpt"
+                    failures.append(f"{unit}: {check} slack {worst:.1f} ps at {corner} (path in {report})")
+    except Missing as error:
+        failures.append(f"{unit}: {error}")
+    try:
+        row["drc"] = read_drc(flow / "logs" / "asap7" / unit / "base" / "5_2_route.json")
+        if row["drc"] != 0:
+            failures.append(f"{unit}: {row['drc']} router DRC violations")
+    except Missing as error:
+        failures.append(f"{unit}: {error}")
+    return row, failures
+
+
+def number(value, digits=1):
+    return "-" if value is None else f"{value:.{digits}f}"
+
+
+def format_rows(rows):
+    lines = ["unit                        cells  macros  area_um2  util   "
+             "WC_setup_wns/tns   WC_hold_wns/tns   BC_setup_wns/tns   BC_hold_wns/tns  drc  unrouted  "
+             "equivalence  layout_s  equivalence_s"]
+    for row in rows:
+        timing = row.get("timing", {})
+        cells = []
+        for corner in CORNERS:
+            for check in CHECKS:
+                ends, worst, tns = timing.get((corner, check), (0, None, None))
+                cells.append(f"{number(worst):>8}/{number(tns):<8}")
+        lines.append(
+            f"{row['unit']:<26} {row.get('cells', '-'):>6} {row.get('macros', '-'):>6}  "
+            f"{number(row.get('area')):>8}  {number(row.get('utilization'), 3):>5}  "
+            + "  ".join(cells)
+            + f"  {row.get('drc', '-'):>3}  {row.get('unrouted', '-'):>8}  {row['equivalence']:>11}  "
+            f"{row.get('layout_s') or '-':>8}  {row.get('equivalence_s') or '-':>13}")
+    return lines
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", type=Path, default=Path("build"))
+    parser.add_argument("--unit", action="append", default=[])
+    parser.add_argument("--gate", action="store_true", help="include the gate-level runs")
+    parser.add_argument("--out", type=Path)
+    args = parser.parse_args()
+
+    rows = []
+    failures = []
+    for unit in args.unit:
+        row, unit_failures = unit_summary(args.build, unit)
+        rows.append(row)
+        failures += unit_failures
+    lines = ["Times in ps, areas in um2; timing after routing and extraction"] + format_rows(rows)
+
+    if args.gate:
+        for run in GATE_RUNS:
+            status, seconds = read_status(args.build / "pnr" / "gate", run)
+            lines.append(f"gate-level {run}: {status}" + (f" in {seconds} s" if seconds is not None else ""))
+            if status != "PASS":
+                failures.append(f"gate-level {run}: {status}")
+
+    for failure in failures:
+        lines.append(f"failed: {failure}")
+    passed = not failures and (rows or args.gate)
+    lines.append(f"{'PASS' if passed else 'FAIL'} pnr: {len(rows)} units, {len(failures)} failures")
+    text = "\n".join(lines) + "\n"
+    if args.out:
+        args.out.write_text(text)
+    print(text, end="")
+    return 0 if passed else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
