@@ -162,9 +162,9 @@ clocks later with no back-pressure.
    * - 4
      - reciprocal ROM read, threshold RAM read of the active bank
    * - 5
-     - two partial products of the 24 x 18 multiply
+     - three partial products of the 24 x 18 multiply
    * - 6
-     - one 29-bit add
+     - one three-input add of the partial products
    * - 7
      - saturate, classify, output register
 

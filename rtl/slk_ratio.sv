@@ -19,19 +19,19 @@ module slk_ratio
   localparam int unsigned SHIFT_W = $clog2(MAG_W);
   localparam int unsigned POS_W = $clog2(MAG_W);
   localparam int unsigned DIFF_W = POS_W + 1;
-  localparam int unsigned LOW_PART_W = 12;
-  localparam int unsigned HIGH_PART_W = MAG_W - LOW_PART_W;
-  localparam int unsigned LOW_PRODUCT_W = LOW_PART_W + RECIP_W;
+  localparam int unsigned PART_W = 8;
+  localparam int unsigned HIGH_PART_W = MAG_W - 2 * PART_W;
+  localparam int unsigned PART_PRODUCT_W = PART_W + RECIP_W;
   localparam int unsigned HIGH_PRODUCT_W = HIGH_PART_W + RECIP_W;
-  localparam int unsigned CARRY_W = LOW_PRODUCT_W - LOW_PART_W;
+  localparam int unsigned CARRY_W = PART_PRODUCT_W - PART_W;
+  localparam int unsigned UPPER_W = HIGH_PRODUCT_W + PART_W;
+  localparam int unsigned QUOTIENT_W = RATIO_W + 1;
+  localparam int unsigned QUOTIENT_LSB = MAG_W + 1 - PART_W;
 
-  // The quotient must fill the top of the high product
-  if (HIGH_PRODUCT_W != MAG_W + 1 - LOW_PART_W + RATIO_W + 1) begin : gen_bad_widths
+  // The quotient must fill the top of the upper sum
+  if (UPPER_W != QUOTIENT_LSB + QUOTIENT_W) begin : gen_bad_widths
     $fatal(1, "slk_ratio: partial product widths do not match the quotient");
   end
-  localparam int unsigned QUOTIENT_LSB = MAG_W + 1 - LOW_PART_W;
-  localparam int unsigned QUOTIENT_W = RATIO_W + 1;
-  localparam int unsigned UPPER_W = HIGH_PRODUCT_W;
   localparam int unsigned BIN_OCTAVES = 1 << (BIN_W - 2);
   localparam logic [BIN_W-1:0] BIN_TOP = '1;
 
@@ -130,25 +130,29 @@ module slk_ratio
     tail_full_q3 <= tail_full_q2;
   end
 
-  // Stage 4: two partial products of at most 12 x 18 bits
+  // Stage 4: three partial products of at most 8 x 18 bits
   // The low bits of the low product cannot carry into the quotient, so they are
   // not kept.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [ LOW_PRODUCT_W-1:0] low_product;
+  logic [PART_PRODUCT_W-1:0] low_product;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [PART_PRODUCT_W-1:0] middle_product;
   logic [HIGH_PRODUCT_W-1:0] high_product;
   logic [       CARRY_W-1:0] low_carry_q4;
+  logic [PART_PRODUCT_W-1:0] middle_product_q4;
   logic [HIGH_PRODUCT_W-1:0] high_product_q4;
   logic                      invalid_q4;
   logic                      tail_full_q4;
 
   always_comb begin
-    low_product  = LOW_PRODUCT_W'(tail_norm_q3[LOW_PART_W-1:0]) * LOW_PRODUCT_W'(recip_q3);
-    high_product = HIGH_PRODUCT_W'(tail_norm_q3[MAG_W-1:LOW_PART_W]) * HIGH_PRODUCT_W'(recip_q3);
+    low_product = PART_PRODUCT_W'(tail_norm_q3[PART_W-1:0]) * PART_PRODUCT_W'(recip_q3);
+    middle_product = PART_PRODUCT_W'(tail_norm_q3[2*PART_W-1:PART_W]) * PART_PRODUCT_W'(recip_q3);
+    high_product = HIGH_PRODUCT_W'(tail_norm_q3[MAG_W-1:2*PART_W]) * HIGH_PRODUCT_W'(recip_q3);
   end
 
   always_ff @(posedge clk) begin
-    low_carry_q4 <= low_product[LOW_PRODUCT_W-1:LOW_PART_W];
+    low_carry_q4 <= low_product[PART_PRODUCT_W-1:PART_W];
+    middle_product_q4 <= middle_product;
     high_product_q4 <= high_product;
     invalid_q4 <= invalid_q3;
     tail_full_q4 <= tail_full_q3;
@@ -164,7 +168,7 @@ module slk_ratio
   logic                  tail_full_q5;
 
   always_comb begin
-    upper = high_product_q4 + UPPER_W'(low_carry_q4);
+    upper = {high_product_q4, PART_W'(0)} + UPPER_W'(middle_product_q4) + UPPER_W'(low_carry_q4);
   end
 
   always_ff @(posedge clk) begin
