@@ -67,15 +67,51 @@ module slk_timebase
     end
   end
 
-  // Count, or load as if now had held sync_value in clock t0
+  // Count in two halves, or load as if now had held sync_value in clock t0
+  // The upper half takes its increment from a register prepared one clock ahead, and the wrap
+  // of the lower half is known one clock ahead, so no carry runs through all 64 bits.
+  localparam int unsigned HALF_W = TIME_W / 2;
+  localparam logic [HALF_W-1:0] LOW_LAST = '1;
+  localparam logic [HALF_W-1:0] LOW_OFFSET = LOAD_OFFSET;
+
+  logic [HALF_W-1:0] low_q;
+  logic [HALF_W-1:0] high_q;
+  logic [HALF_W-1:0] high_plus_one_q;
+  logic              wrap_q;
+  logic [HALF_W-1:0] load_low;
+  logic              load_carry;
+  logic [HALF_W-1:0] load_high;
+  logic [HALF_W-1:0] load_high_plus_one;
+
+  // Find the carry of the load offset by a compare, beside the adds
+  always_comb begin
+    load_low = sync_value[HALF_W-1:0] + LOW_OFFSET;
+    load_carry = sync_value[HALF_W-1:0] > LOW_LAST - LOW_OFFSET;
+    load_high = HALF_W'(sync_value[TS_W-1:HALF_W]) + HALF_W'(load_carry);
+    load_high_plus_one = HALF_W'(sync_value[TS_W-1:HALF_W]) + HALF_W'({load_carry, !load_carry});
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      now <= '0;
+      low_q <= '0;
+      high_q <= '0;
+      high_plus_one_q <= HALF_W'(1'b1);
+      wrap_q <= 1'b0;
     end else if (load) begin
-      now <= TIME_W'(sync_value) + TIME_W'(LOAD_OFFSET);
+      low_q <= load_low;
+      high_q <= load_high;
+      high_plus_one_q <= load_high_plus_one;
+      wrap_q <= load_low == LOW_LAST;
     end else begin
-      now <= now + 1'b1;
+      low_q <= low_q + 1'b1;
+      if (wrap_q) begin
+        high_q <= high_plus_one_q;
+      end
+      high_plus_one_q <= high_q + 1'b1;
+      wrap_q <= low_q == LOW_LAST - 1'b1;
     end
   end
+
+  assign now = {high_q, low_q};
 
 endmodule
