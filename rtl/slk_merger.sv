@@ -210,9 +210,16 @@ module slk_merger
   end
 
   // Sample the time base for the release test
+  // Subtract in two halves, the upper one taking the borrow from a compare of the lower one.
+  localparam logic [TIME_WIDTH-1:0] RELEASE_AGE = TIME_WIDTH'(L_RELEASE);
+
   always_ff @(posedge clk) begin
-    now_q     <= now;
-    release_q <= now - TIME_WIDTH'(L_RELEASE);
+    now_q <= now;
+    release_q <= {
+      now[TIME_WIDTH-1:TIME_WIDTH/2] - RELEASE_AGE[TIME_WIDTH-1:TIME_WIDTH/2]
+          - (TIME_WIDTH / 2)'(now[TIME_WIDTH/2-1:0] < RELEASE_AGE[TIME_WIDTH/2-1:0]),
+      now[TIME_WIDTH/2-1:0] - RELEASE_AGE[TIME_WIDTH/2-1:0]
+    };
   end
 
   // Release heads that are old enough and not too old
