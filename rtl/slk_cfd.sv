@@ -35,6 +35,10 @@ module slk_cfd
   localparam int unsigned TAPS = 1 << RISE_W;
   localparam int unsigned PRODUCT_W = SAMPLE_W + CFD_FRACTION_W;
   localparam int unsigned RISE_DIFF_W = SAMPLE_W + 1;
+  localparam int unsigned BASE_LOW_W = SAMPLE_W / 2;
+  localparam int unsigned BASE_HIGH_W = SAMPLE_W - BASE_LOW_W;
+  localparam int unsigned PART_W = WEIGHT_W + BASE_HIGH_W;
+  localparam int unsigned COMPARE_W = CFD_W + 1;
   localparam logic [WEIGHT_W-1:0] FULL_SCALE = WEIGHT_W'(1 << CFD_FRACTION_W);
 
   // Keep a local configuration copy
@@ -110,14 +114,39 @@ module slk_cfd
   end
 
   // Test the threshold and form the CFD terms
-  logic                      rise_ok_2_q;
-  logic signed [  CFD_W-1:0] cfd_2_q;
-  logic        [LEVEL_W-1:0] level_2_q;
+  // The level leaves this stage as two partial products, so the multiply ends without its carry
+  // chain. The next stage adds them, and tests the CFD against their sum in carry-save form.
+  logic                     rise_ok_2_q;
+  logic signed [ CFD_W-1:0] cfd_2_q;
+  logic        [PART_W-1:0] level_high_2_q;
+  logic        [PART_W-1:0] level_low_2_q;
 
   always_ff @(posedge clk) begin
     rise_ok_2_q <= rise_diff_1_q >= $signed({1'b0, threshold_q});
     cfd_2_q <= $signed({2'b00, delayed_1_q, CFD_FRACTION_W'(0)}) - $signed({2'b00, product_1_q});
-    level_2_q <= weight_q * base_1_q;
+    level_high_2_q <= PART_W'(weight_q) * PART_W'(base_1_q[SAMPLE_W-1:BASE_LOW_W]);
+    level_low_2_q <= PART_W'(weight_q) * PART_W'(base_1_q[BASE_LOW_W-1:0]);
+  end
+
+  // Sum the level and subtract it from the CFD in one carry chain each
+  logic [  LEVEL_W-1:0] level_2;
+  logic [COMPARE_W-1:0] cfd_wide;
+  logic [COMPARE_W-1:0] high_inverted;
+  logic [COMPARE_W-1:0] low_inverted;
+  logic [COMPARE_W-1:0] margin_sum;
+  logic [COMPARE_W-2:0] margin_carry;
+  logic [COMPARE_W-1:0] margin;
+
+  always_comb begin
+    level_2 = {level_high_2_q, BASE_LOW_W'(0)} + LEVEL_W'(level_low_2_q);
+    cfd_wide = COMPARE_W'(cfd_2_q);
+    high_inverted = ~COMPARE_W'({level_high_2_q, BASE_LOW_W'(0)});
+    low_inverted = ~COMPARE_W'(level_low_2_q);
+    margin_sum = cfd_wide ^ high_inverted ^ low_inverted;
+    margin_carry = (cfd_wide[COMPARE_W-2:0] & high_inverted[COMPARE_W-2:0])
+        | (cfd_wide[COMPARE_W-2:0] & low_inverted[COMPARE_W-2:0])
+        | (high_inverted[COMPARE_W-2:0] & low_inverted[COMPARE_W-2:0]);
+    margin = margin_sum + {margin_carry, 1'b1} + COMPARE_W'(1);
   end
 
   // Compare against the level of an arm starting here, one sample before,
@@ -125,8 +154,8 @@ module slk_cfd
   always_ff @(posedge clk) begin
     out_rise_ok <= rise_ok_2_q;
     out_cfd <= cfd_2_q;
-    out_level <= level_2_q;
-    out_above_own <= cfd_2_q >= $signed({1'b0, level_2_q});
+    out_level <= level_2;
+    out_above_own <= !margin[COMPARE_W-1];
     out_above_previous <= cfd_2_q >= $signed({1'b0, out_level});
     out_above_latched <= cfd_2_q >= $signed({1'b0, level_latched});
   end
