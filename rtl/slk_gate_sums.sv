@@ -39,6 +39,8 @@ module slk_gate_sums
   localparam int unsigned READ_INDEX_W = 2;
   localparam int unsigned STEP_W = 4;
   localparam int unsigned PRODUCT_W = GATE_W + BASE_W;
+  localparam int unsigned BASE_LOW_W = BASE_W / 2;
+  localparam int unsigned PART_W = GATE_W + BASE_LOW_W;
   localparam int unsigned ROUND_SHIFT = 8;
   localparam int unsigned ROUNDED_W = PRODUCT_W - ROUND_SHIFT + 1;
   localparam int unsigned CHARGE_W = PREFIX_W + SUM_FRAC_W;
@@ -86,6 +88,8 @@ module slk_gate_sums
   logic        [       READS-1:0][BAD_COUNT_W-1:0] bad_count_q;
 
   logic        [      GATE_W-1:0]                  multiplier_length_q;
+  logic        [      PART_W-1:0]                  product_high_q;
+  logic        [      PART_W-1:0]                  product_low_q;
   logic        [   PRODUCT_W-1:0]                  product_q;
   logic        [     PRODUCT_W:0]                  rounded_sum;
   logic        [   ROUNDED_W-1:0]                  rounded;
@@ -180,8 +184,11 @@ module slk_gate_sums
     end
   end
 
+  // Multiply by each half of the baseline, then add the halves a clock later
   always_ff @(posedge clk) begin
-    product_q <= PRODUCT_W'(multiplier_length_q) * PRODUCT_W'(baseline_q);
+    product_high_q <= PART_W'(multiplier_length_q) * PART_W'(baseline_q[BASE_W-1:BASE_LOW_W]);
+    product_low_q <= PART_W'(multiplier_length_q) * PART_W'(baseline_q[BASE_LOW_W-1:0]);
+    product_q <= {product_high_q, BASE_LOW_W'(0)} + PRODUCT_W'(product_low_q);
   end
 
   // Round n B to two fraction bits, half up
@@ -190,9 +197,9 @@ module slk_gate_sums
 
   always_ff @(posedge clk) begin
     case (step_q)
-      STEP_READ_FIRST + 4'd1: rounded_q[GATE_SHORT] <= rounded;
-      STEP_READ_FIRST + 4'd2: rounded_q[GATE_TAIL] <= rounded;
-      STEP_READ_FIRST + 4'd3: rounded_q[GATE_TOTAL] <= rounded;
+      STEP_READ_FIRST + 4'd2: rounded_q[GATE_SHORT] <= rounded;
+      STEP_READ_FIRST + 4'd3: rounded_q[GATE_TAIL] <= rounded;
+      STEP_READ_FIRST + 4'd4: rounded_q[GATE_TOTAL] <= rounded;
       default: ;
     endcase
   end
