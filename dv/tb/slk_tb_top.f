@@ -1,0 +1,6 @@
+dv/tb/slk_tb_sequencer.sv
+dv/tb/slk_tb_adc_lanes.sv
+dv/tb/slk_tb_apb_master.sv
+dv/tb/slk_tb_axis_sink.sv
+dv/tb/slk_tb_sync_driver.sv
+dv/tb/slk_tb_top.sv
