@@ -15,11 +15,13 @@ module slk_pileup
   localparam int unsigned SMOOTH_INDEX_W = $clog2(SMOOTH_MAX);
   localparam int unsigned STEP_W = SAMPLE_W + 1;
   localparam int unsigned SHAPE_W = SAMPLE_W + 2;
-  localparam int unsigned PRODUCT_W = PU_K_W + BASE_W;
   localparam int unsigned GAIN_FRAC_W = 4;
   localparam int unsigned LEVEL_SHIFT = GAIN_FRAC_W + BASE_FRAC_W;
-  localparam int unsigned LEVEL_W = PRODUCT_W - LEVEL_SHIFT;
-  localparam int unsigned COMPARE_W = LEVEL_W + 1;
+  localparam int unsigned NOISE_LOW_W = BASE_W / 2;
+  localparam int unsigned PART_W = PU_K_W + NOISE_LOW_W;
+  localparam int unsigned PART_SHIFT = LEVEL_SHIFT - NOISE_LOW_W;
+  localparam int unsigned LOW_CARRY_W = PART_W - NOISE_LOW_W;
+  localparam int unsigned MARGIN_W = PART_W + 2;
   localparam int unsigned RUN_W = $clog2(PU_QUIET_RUN);
   localparam int unsigned AGE_W = $clog2(MARK_SPAN_MAX + 1) + 1;
   localparam logic [RUN_W-1:0] RUN_LAST = RUN_W'(PU_QUIET_RUN - 1);
@@ -53,15 +55,29 @@ module slk_pileup
 
   // Shape and hysteresis
   logic signed [SHAPE_W-1:0] shape;
-  logic [LEVEL_W-1:0] scaled;
+  // The compare reads only the part of the low product at or above 2^12
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [PART_W-1:0] low_product;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic two_valid_q;
   logic two_warmup_q;
   slk_tick_t two_tick_q;
   logic signed [SHAPE_W-1:0] two_shape_q;
-  logic [LEVEL_W-1:0] two_scaled_q;
-  logic [LEVEL_W-1:0] level;
-  logic signed [COMPARE_W-1:0] level_minus_shape;
-  logic signed [COMPARE_W-1:0] level_plus_shape;
+  logic [PART_W-1:0] two_high_product_q;
+  logic [LOW_CARRY_W-1:0] two_low_carry_q;
+
+  // Compare terms
+  logic [MARGIN_W-1:0] shape_scaled;
+  logic [MARGIN_W-1:0] high_term;
+  logic [MARGIN_W-1:0] low_term;
+  logic [MARGIN_W-1:0] above_sum;
+  logic [MARGIN_W-2:0] above_carry;
+  logic [MARGIN_W-1:0] above_margin;
+  logic [MARGIN_W-1:0] below_sum;
+  logic [MARGIN_W-2:0] below_carry;
+  logic [MARGIN_W-1:0] below_margin;
+  logic shape_two_up;
+  logic shape_two_down;
 
   // Comparisons
   logic three_valid_q;
@@ -149,10 +165,10 @@ module slk_pileup
     one_noise_q <= noise_history_q[NOISE_TAP-1];
   end
 
-  // Form the smoothed second difference and scale the noise by the gain
+  // Form the smoothed second difference and scale each noise half by the gain
   always_comb begin
-    shape  = SHAPE_W'(step_q) - SHAPE_W'(step_history_q[one_smooth_index_q]);
-    scaled = LEVEL_W'((PRODUCT_W'(one_gain_q) * PRODUCT_W'(one_noise_q)) >> LEVEL_SHIFT);
+    shape = SHAPE_W'(step_q) - SHAPE_W'(step_history_q[one_smooth_index_q]);
+    low_product = PART_W'(one_gain_q) * PART_W'(one_noise_q[NOISE_LOW_W-1:0]);
   end
 
   always_ff @(posedge clk) begin
@@ -165,17 +181,32 @@ module slk_pileup
 
   always_ff @(posedge clk) begin
     two_warmup_q <= one_warmup_q;
-    two_tick_q   <= one_tick_q;
-    two_shape_q  <= shape;
-    two_scaled_q <= scaled;
+    two_tick_q <= one_tick_q;
+    two_shape_q <= shape;
+    two_high_product_q <= PART_W'(one_gain_q) * PART_W'(one_noise_q[BASE_W-1:NOISE_LOW_W]);
+    two_low_carry_q <= low_product[PART_W-1:NOISE_LOW_W];
   end
 
-  // Compare the shape with the hysteresis, at least 1
-  // Raising a zero level to 1 only sets its lowest bit, so the floor is an OR ahead of the adds.
+  // Compare the shape with the hysteresis h = max(1, floor(P / 2^14))
+  // With P = H 2^12 + L and C = floor(L / 2^12), shape > h exactly when shape >= 2 and
+  // 4 shape > H + C, and shape < -h exactly when shape <= -2 and 4 shape + H + C < 0. Each test
+  // is one carry-save step and one carry-propagate add.
   always_comb begin
-    level = {two_scaled_q[LEVEL_W-1:1], two_scaled_q[0] || two_scaled_q == '0};
-    level_minus_shape = signed'({1'b0, level}) - COMPARE_W'(two_shape_q);
-    level_plus_shape = signed'({1'b0, level}) + COMPARE_W'(two_shape_q);
+    shape_scaled = MARGIN_W'(two_shape_q) << PART_SHIFT;
+    high_term = MARGIN_W'(two_high_product_q);
+    low_term = MARGIN_W'(two_low_carry_q);
+    above_sum = shape_scaled ^ ~high_term ^ ~low_term;
+    above_carry = (shape_scaled[MARGIN_W-2:0] & ~high_term[MARGIN_W-2:0])
+        | (shape_scaled[MARGIN_W-2:0] & ~low_term[MARGIN_W-2:0])
+        | (~high_term[MARGIN_W-2:0] & ~low_term[MARGIN_W-2:0]);
+    above_margin = above_sum + {above_carry, 1'b1};
+    below_sum = shape_scaled ^ high_term ^ low_term;
+    below_carry = (shape_scaled[MARGIN_W-2:0] & high_term[MARGIN_W-2:0])
+        | (shape_scaled[MARGIN_W-2:0] & low_term[MARGIN_W-2:0])
+        | (high_term[MARGIN_W-2:0] & low_term[MARGIN_W-2:0]);
+    below_margin = below_sum + {below_carry, 1'b0};
+    shape_two_up = !two_shape_q[SHAPE_W-1] && two_shape_q[SHAPE_W-2:1] != '0;
+    shape_two_down = two_shape_q[SHAPE_W-1] && two_shape_q != '1;
   end
 
   always_ff @(posedge clk) begin
@@ -189,8 +220,8 @@ module slk_pileup
   always_ff @(posedge clk) begin
     three_warmup_q <= two_warmup_q;
     three_tick_q <= two_tick_q;
-    three_high_q <= level_minus_shape[COMPARE_W-1];
-    three_low_q <= level_plus_shape[COMPARE_W-1];
+    three_high_q <= shape_two_up && !above_margin[MARGIN_W-1];
+    three_low_q <= shape_two_down && below_margin[MARGIN_W-1];
     three_positive_q <= !two_shape_q[SHAPE_W-1] && two_shape_q != '0;
   end
 
