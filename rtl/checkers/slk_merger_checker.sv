@@ -11,32 +11,41 @@ module slk_merger_checker
     parameter int unsigned CHANNEL_INDEX_W = 4,
     parameter int unsigned OUT_COUNT_W = 2
 ) (
-    input logic                                         clk,
-    input logic                                         rst_n,
-    input logic      [     TIME_WIDTH-1:0]              now,
-    input logic                                         record_valid,
-    input slk_time_t                                    record_ts,
-    input logic      [      CHANNEL_W-1:0]              record_channel,
-    input logic                                         m_axis_tvalid,
-    input logic                                         m_axis_tready,
-    input logic      [         BEAT_W-1:0]              m_axis_tdata,
-    input logic                                         m_axis_tlast,
-    input logic                                         drop_valid,
-    input logic      [      CHANNEL_W-1:0]              drop_channel,
-    input logic                                         sent_valid,
-    input logic      [      CHANNEL_W-1:0]              sent_channel,
-    input logic                                         empty,
-    input logic                                         accept,
-    input logic                                         pop,
-    input logic      [CHANNEL_INDEX_W-1:0]              pick_channel,
-    input logic                                         refill_pending,
-    input logic      [   NUM_CHANNELS-1:0][COUNT_W-1:0] count,
-    input logic      [    OUT_COUNT_W-1:0]              out_count,
-    input logic                                         out_read
+    input logic                                               clk,
+    input logic                                               rst_n,
+    input logic      [     TIME_WIDTH-1:0]                    now,
+    input logic                                               record_valid,
+    input slk_time_t                                          record_ts,
+    input logic      [      CHANNEL_W-1:0]                    record_channel,
+    input logic                                               m_axis_tvalid,
+    input logic                                               m_axis_tready,
+    input logic      [         BEAT_W-1:0]                    m_axis_tdata,
+    input logic                                               m_axis_tlast,
+    input logic                                               drop_valid,
+    input logic      [      CHANNEL_W-1:0]                    drop_channel,
+    input logic                                               sent_valid,
+    input logic      [      CHANNEL_W-1:0]                    sent_channel,
+    input logic                                               empty,
+    input logic                                               accept,
+    input logic                                               pop,
+    input logic      [CHANNEL_INDEX_W-1:0]                    pick_channel,
+    input logic                                               refill_pending,
+    input logic      [   NUM_CHANNELS-1:0][      COUNT_W-1:0] count,
+    input logic      [    OUT_COUNT_W-1:0]                    out_count,
+    input logic                                               out_read,
+    input logic                                               beat,
+    input logic      [   NUM_CHANNELS-1:0][$clog2(DEPTH)-1:0] read_slot,
+    input logic      [   NUM_CHANNELS-1:0][$clog2(DEPTH)-1:0] write_slot,
+    input logic      [   NUM_CHANNELS-1:0][   TIME_WIDTH-1:0] head_ts,
+    input logic      [   NUM_CHANNELS-1:0][       FRAC_W-1:0] head_frac,
+    input logic      [   NUM_CHANNELS-1:0]                    eligible,
+    input logic                                               pick_valid
 );
 
   localparam int unsigned MIN_SPACING = 17;
   localparam int unsigned TALLY_W = 32;
+  localparam int unsigned SLOT_W = $clog2(DEPTH);
+  localparam int unsigned HISTORY = 4;
 
   typedef logic [TIME_WIDTH-1:0] time_t;
 
@@ -54,6 +63,24 @@ module slk_merger_checker
     end
     return a_channel < b_channel;
   endfunction
+
+  // Release rule: old enough and not too old at a given time
+  function automatic logic releasable(input time_t at, input time_t ts);
+    time_t age;
+    age = at - ts;
+    return age >= TIME_WIDTH'(L_RELEASE) && !age[TIME_WIDTH-1];
+  endfunction
+
+  // Keep the time base of the last few clocks
+  time_t [HISTORY:0] past;
+
+  always_ff @(posedge clk) begin
+    past[HISTORY:1] <= past[HISTORY-1:0];
+  end
+
+  always_comb begin
+    past[0] = now;
+  end
 
   // Decode the arrival and the first beat
   time_t                     arrival_ts;
@@ -196,6 +223,38 @@ module slk_merger_checker
   ))
   else $error("merger: channel %0d left out of arrival order", beat_channel);
 
+  assert property (@(posedge clk) disable iff (!rst_n) first_beat |-> releasable(now, beat_ts))
+  else $error("merger: record sent at age %0d", now - beat_ts);
+
+  // Selection: eligibility is the release rule on the head two clocks back,
+  // and a pick was releasable four clocks back with no held key before it
+  logic                 pick_smallest;
+  logic [CHANNEL_W-1:0] pick_number;
+
+  always_comb begin
+    pick_number = '0;
+    pick_number[CHANNEL_INDEX_W-1:0] = pick_channel;
+    pick_smallest = 1'b1;
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      if (count[channel] != '0 && key_before(
+              head_ts[channel],
+              head_frac[channel],
+              CHANNEL_W'(channel),
+              head_ts[pick_channel],
+              head_frac[pick_channel],
+              pick_number
+          )) begin
+        pick_smallest = 1'b0;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_valid |-> count[pick_channel] != '0 && releasable(
+      past[4], head_ts[pick_channel]
+  ) && pick_smallest)
+  else $error("merger: pick of channel %0d is not the smallest releasable head", pick_channel);
+
   // Conservation
   assert property (@(posedge clk) disable iff (!rst_n) accepted_q - sent_q == held)
   else $error("merger: %0d accepted, %0d sent, %0d held", accepted_q, sent_q, held);
@@ -223,10 +282,23 @@ module slk_merger_checker
         accept && arrival_channel[CHANNEL_INDEX_W-1:0] == CHANNEL_INDEX_W'(channel)
         |-> count[channel] != COUNT_W'(DEPTH))
     else $error("merger: record accepted into full queue %0d", channel);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        write_slot[channel] == read_slot[channel] + SLOT_W'(count[channel]))
+    else $error("merger: queue %0d pointers disagree with its count", channel);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        eligible[channel] == (count[channel] != '0 && releasable(
+        past[2], head_ts[channel]
+    )))
+    else $error("merger: queue %0d eligibility is not the release rule", channel);
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) out_count <= OUT_COUNT_W'(2))
   else $error("merger: output stage overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n) out_count != '0 || !beat)
+  else $error("merger: second beat pending with an empty output stage");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       out_read |-> out_count < OUT_COUNT_W'(2) || (sent_valid && m_axis_tlast))
@@ -273,5 +345,12 @@ bind slk_merger slk_merger_checker #(
     .refill_pending(refill_pending_q),
     .count(count_q),
     .out_count(out_count_q),
-    .out_read(out_read_q)
+    .out_read(out_read_q),
+    .beat(beat_q),
+    .read_slot(read_slot_q),
+    .write_slot(write_slot_q),
+    .head_ts(head_ts_q),
+    .head_frac(head_frac_q),
+    .eligible(eligible_q),
+    .pick_valid(pick_valid_q)
 );
