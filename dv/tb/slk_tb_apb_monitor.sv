@@ -80,4 +80,48 @@ module slk_tb_apb_monitor (
   cover_access_at_clock_zero :
   cover property (@(posedge clk) !rst_n ##1 rst_n && setup);
 
+  // Cover counts for the end of the run
+  int   reads;
+  int   writes;
+  int   read_errors;
+  int   write_errors;
+  int   partial_strobes;
+  int   back_to_back;
+  int   clock_zero_accesses;
+  logic previous_ready;
+  logic previous_rst_n;
+
+  initial begin
+    reads = 0;
+    writes = 0;
+    read_errors = 0;
+    write_errors = 0;
+    partial_strobes = 0;
+    back_to_back = 0;
+    clock_zero_accesses = 0;
+    previous_ready = 1'b0;
+    previous_rst_n = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    previous_ready <= rst_n && pready;
+    previous_rst_n <= rst_n;
+    if (rst_n) begin
+      if (pready && !pwrite && !pslverr) reads <= reads + 1;
+      if (pready && pwrite && !pslverr) writes <= writes + 1;
+      if (pready && !pwrite && pslverr) read_errors <= read_errors + 1;
+      if (pready && pwrite && pslverr) write_errors <= write_errors + 1;
+      if (pready && pwrite && pstrb != 4'hF) partial_strobes <= partial_strobes + 1;
+      if (previous_ready && setup) back_to_back <= back_to_back + 1;
+      if (!previous_rst_n && setup) clock_zero_accesses <= clock_zero_accesses + 1;
+    end
+  end
+
+  final begin
+    $display("[tb] cover apb: %0d reads, %0d writes, %0d read errors, %0d write errors", reads,
+             writes, read_errors, write_errors);
+    $display("[tb] cover apb: %0d partial strobes, %0d back-to-back, %0d in clock 0",
+             partial_strobes, back_to_back, clock_zero_accesses);
+  end
+
 endmodule

@@ -64,4 +64,52 @@ module slk_tb_axis_monitor (
   cover_reset_while_valid :
   cover property (@(posedge clk) rst_n && tvalid ##1 !rst_n);
 
+  // Cover counts for the end of the run
+  int   records;
+  int   stalled_beats;
+  int   stalled_last_beats;
+  int   stall_clocks;
+  int   longest_stall;
+  int   back_to_back;
+  int   resets_while_valid;
+  logic previous_last;
+  logic previous_valid;
+
+  initial begin
+    records = 0;
+    stalled_beats = 0;
+    stalled_last_beats = 0;
+    stall_clocks = 0;
+    longest_stall = 0;
+    back_to_back = 0;
+    resets_while_valid = 0;
+    previous_last = 1'b0;
+    previous_valid = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    previous_last  <= rst_n && tvalid && tready && tlast;
+    previous_valid <= rst_n && tvalid;
+    if (!rst_n) begin
+      stall_clocks <= 0;
+      if (previous_valid) resets_while_valid <= resets_while_valid + 1;
+    end else begin
+      if (tvalid && tready && tlast) records <= records + 1;
+      if (tvalid && !tready && stall_clocks == 0) begin
+        stalled_beats <= stalled_beats + 1;
+        if (tlast) stalled_last_beats <= stalled_last_beats + 1;
+      end
+      stall_clocks <= tvalid && !tready ? stall_clocks + 1 : 0;
+      if (stall_clocks + 1 > longest_stall && tvalid && !tready) longest_stall <= stall_clocks + 1;
+      if (previous_last && tvalid && tready) back_to_back <= back_to_back + 1;
+    end
+  end
+
+  final begin
+    $display("[tb] cover axis: %0d records, %0d back-to-back, %0d resets with a beat offered",
+             records, back_to_back, resets_while_valid);
+    $display("[tb] cover axis: %0d stalled beats, %0d of them last, longest stall %0d clocks",
+             stalled_beats, stalled_last_beats, longest_stall);
+  end
+
 endmodule
