@@ -1,0 +1,420 @@
+Salakot-PSD verification
+========================
+
+The whole block is verified at its ports by one SystemVerilog testbench,
+``slk_tb_top``, and a Python model. For each test case the model writes the
+ADC samples and a list of register commands. The testbench replays them into
+``slk_top``, checks the bus protocols on every clock, and logs every record
+and every register read. The Python checker then runs the same stimulus
+through its fixed-point model of the specification and compares the logs
+field by field. A run passes only when the testbench and the checker both
+pass. The units also have their own testbenches, bound checker modules and
+formal proofs, which this document does not cover.
+
+Running the tests
+-----------------
+
+Run every command from the top of the repository. The Python side needs the
+virtual environment in ``build/venv``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - What it runs
+   * - ``make test``
+     - every registered test, unit and top level, each with the model check
+   * - ``make test-top``
+     - only the top-level runs of ``make test``
+   * - ``make test-top_<case>``
+     - one case on its simulators and seeds, for example
+       ``make test-top_sync``
+   * - ``make test-top_<case>-<simulator>``
+     - one case on one simulator (``team``, ``verilator`` or ``icarus``)
+   * - ``make measure``
+     - the long measurement runs, each followed by the figures of merit
+   * - ``make test-top_registers_netlist-icarus``
+     - the register case on Icarus through a written-out netlist
+
+A run leaves its files in ``build/test/top_<case>/<simulator>/<seed>/``:
+``run.log`` from the simulator, ``records.txt`` and ``apb.txt`` from the
+testbench, ``check.log`` from the checker, links to the case files, and
+``result`` with ``PASS`` or ``FAIL``. The case files themselves are written
+once into ``build/top/cases/<case>/`` by ``python -m slk_model.cases``, and
+they are written again when the model changes.
+
+To repeat a single run, name it by test, simulator and seed. This writes the
+case files if needed, runs the simulator and then the checker:
+
+.. code-block:: sh
+
+   make check-top_basic-team-1
+
+Testbench
+---------
+
+The testbench is built from plain modules without classes or interface ports,
+so the same files run in the team simulator, Verilator and Icarus. Every
+model drives its outputs from the clock edge that starts a clock, so the
+design sees a command in exactly the clock that ``cmds.txt`` names.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Role
+   * - ``slk_tb_top``
+     - clock (2 ns), design instance, cycle limit, progress, drain and verdict
+   * - ``slk_tb_sequencer``
+     - reads ``cmds.txt``, owns ``rst_n`` and the clock count *t*, and starts
+       each command in its clock
+   * - ``slk_tb_adc_lanes``
+     - replays ``stim.hex`` on all 16 lanes, line *t* in clock *t*
+   * - ``slk_tb_apb_master``
+     - APB transfers with the fixed timing below, checks ``pslverr`` and read
+       data, writes ``apb.txt``
+   * - ``slk_tb_axis_sink``
+     - random ``m_axis_tready``, long stalls, stream checks, writes
+       ``records.txt``
+   * - ``slk_tb_sync_driver``
+     - ``sync_in`` pulse of 8 clocks
+   * - ``slk_tb_apb_monitor``, ``slk_tb_axis_monitor``
+     - concurrent assertions and cover points on the ports, bound into
+       ``slk_tb_top`` by ``slk_tb_bind.sv``
+   * - ``slk_tb_netlist``
+     - ``slk_top`` wrapper around the netlist that Yosys writes for Icarus
+
+The monitors are listed in ``dv/tb/slk_tb_monitors.f`` and are compiled by
+the team simulator and Verilator only, because Icarus has no concurrent
+assertions. The checks that matter are also made procedurally in the
+bus-functional models, so an Icarus run still catches them.
+
+Icarus cannot read the interface ports between the units. For Icarus the
+design is first elaborated by Yosys with the slang front end and written out
+as one flat module, ``slk_top_netlist``, with the RAM macros left as black
+boxes. The Icarus model files of the macros are then read as usual.
+
+Files
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Written by
+     - Contents
+   * - ``stim.hex``
+     - model
+     - one line per clock from *t* = 0, 16 words of four hex digits, lane 0
+       first, word = ``valid`` << 15 \| ``over_range`` << 14 \| data. After
+       the last line the lanes keep the last data with ``valid`` set.
+   * - ``cmds.txt``
+     - model
+     - ``<clock> <op> <args>``, ``#`` starts a comment
+   * - ``records.txt``
+     - testbench
+     - ``<t> <beat 0> <beat 1>`` per record, *t* being the clock of the
+       second beat's handshake
+   * - ``apb.txt``
+     - testbench
+     - ``<t> <address> <data> <pslverr>`` per completed read
+
+The clock count *t* restarts at 0 after every ``RESET``, and the lanes replay
+``stim.hex`` from its first line. The testbench writes a ``# RESET`` line into
+both logs, which the checker uses to split them.
+
+A command starts at its clock or in the clock after the previous command has
+finished, whichever is later. After a ``RESET`` the next command may start in
+clock 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Action
+     - Finished
+   * - ``W <addr> <data> [<strb>]``
+     - APB write, setup in clock *c*, access in *c* + 1 to *c* + 3, fails on
+       ``pslverr``
+     - *c* + 3
+   * - ``WE <addr> <data> [<strb>]``
+     - APB write that must end with ``pslverr``
+     - *c* + 3
+   * - ``R <addr> <expected> <mask>``
+     - APB read, fails on ``pslverr`` or on a masked mismatch
+     - *c* + 3
+   * - ``RE <addr>``
+     - APB read that must end with ``pslverr`` and read 0
+     - *c* + 3
+   * - ``RL <addr>``
+     - APB read, logged only
+     - *c* + 3
+   * - ``SYNC``
+     - ``sync_in`` high in *c* to *c* + 7
+     - *c* + 7
+   * - ``READY <percent>``
+     - ``m_axis_tready`` high with this chance in each clock from *c* on;
+       100 until the first ``READY``
+     - *c*
+   * - ``RESET <n>``
+     - ``rst_n`` low in *c* to *c* + *n* - 1
+     - last low clock
+   * - ``END``
+     - stop issuing, then run until the output has been idle for 2,000
+       clocks
+     -
+
+Plusargs
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plusarg
+     - Default
+     - Meaning
+   * - ``+case=<dir>``
+     - ``.``
+     - folder holding ``stim.hex`` and ``cmds.txt``
+   * - ``+out=<dir>``
+     - the case folder
+     - folder for ``records.txt`` and ``apb.txt``
+   * - ``+max_clocks=<n>``
+     - 2,000,000
+     - cycle limit, counted over resets as well; the run fails when it is
+       reached
+   * - ``+seed=<n>``
+     - 1
+     - seed of the ready pattern, the stalls and ``pprot``
+   * - ``+stall_rate=<n>``
+     - 64
+     - chance in 65,536 per clock that a long stall of 16 to 256 clocks
+       starts, while ``READY`` is between 1 and 99
+   * - ``+reset_clocks=<n>``
+     - 16
+     - length of the reset before clock 0
+   * - ``+progress=<n>``
+     - 10,000
+     - clocks between progress lines, 0 for none
+
+Checks on every run
+~~~~~~~~~~~~~~~~~~~
+
+These checks do not depend on the model. The first failure of each kind is
+printed as a line starting with ``ERROR``, and the run ends with ``PASS`` or
+``FAIL`` and a nonzero exit code on failure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interface
+     - Check
+     - Where
+   * - input files
+     - every line of ``cmds.txt`` and ``stim.hex`` parses, and ``END`` is
+       present
+     - sequencer, lanes
+   * - APB
+     - ``pready`` low in the setup clock and the first two access clocks,
+       high in the third
+     - master, monitor
+   * - APB
+     - ``pready`` and ``pslverr`` low outside an access phase, ``pslverr``
+       only with ``pready``
+     - master, monitor
+   * - APB
+     - ``pready``, ``pslverr`` and ``prdata`` low in every clock with
+       ``rst_n`` low
+     - master, monitor
+   * - APB
+     - ``pslverr`` as the command expects, read data under the mask
+     - master
+   * - AXI4-Stream
+     - ``tvalid`` low in every clock with ``rst_n`` low and in clock 0
+     - sink, monitor
+   * - AXI4-Stream
+     - ``tvalid``, ``tdata`` and ``tlast`` held while ``tready`` is low
+     - sink, monitor
+   * - AXI4-Stream
+     - ``tlast`` on every second beat and only there
+     - sink, monitor
+   * - AXI4-Stream
+     - no unknown bits in ``tvalid`` after reset or in a valid beat
+     - sink, monitor
+   * - records
+     - the 64-bit time stamp (``TIMESTAMP_EXT`` and ``TIMESTAMP``) never
+       decreases from one record to the next, except across a ``RESET``
+     - sink
+   * - whole run
+     - the cycle limit is not reached
+     - top
+
+The checker compares every record with the model (all fields, and the output
+order by time stamp, fraction and channel), the earliest clock a record may
+leave, every logged read including the counter snapshots, and the
+conservation of triggers against classes, losses and drops.
+
+Tests
+-----
+
+``make test`` runs the directed cases below. Seeds change the random start
+state of the design and the ready pattern of the sink, and the case files
+are the same for every seed. In the team simulator the design starts in a
+random two-state condition, and in Verilator every register starts random.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 38 30
+
+   * - Test
+     - Runs
+     - Covers
+     - Requirement or finding
+   * - ``top_registers``
+     - team 1, 2; Verilator 1, 2
+     - reset value of every register and counter after a random start, error
+       responses (unmapped, misaligned, read-only, threshold strobes), field
+       clamps, byte strobes, W1S and W1C bits, shadow and active copies,
+       threshold banks and ``SWAP``, snapshot of ``now``
+     - register map, reset
+   * - ``top_apply_edge``
+     - team 1
+     - steps placed one sample before and at the first sample governed by an
+       ``APPLY`` copy
+     - configuration and apply, S4
+   * - ``top_basic``
+     - team 1, 2
+     - isolated pulses on four channels, classes ``INVALID`` before the first
+       swap and classified after it
+     - record format, class, time order
+   * - ``top_same_clock``
+     - team 1
+     - all 16 channels trigger in the same clock, eight times
+     - round robin, equal time stamps in channel order
+   * - ``top_reset_mid_traffic``
+     - team 1, 2; Verilator 1, 2
+     - ``RESET`` while records are queued, then an access in clock 0
+     - reset, clock 0
+   * - ``top_sync``
+     - team 1
+     - sync load while stopped, a missed sync while running, a load just
+       below the 48-bit wrap and a run across it
+     - time base and sync, R2, R3
+   * - ``top_apply_under_traffic``
+     - team 1
+     - ``APPLY`` of new gates and thresholds on busy channels
+     - S4, idle rule
+   * - ``top_snapshot_clear``
+     - team 1
+     - three snapshot-and-clear commands under traffic on all channels
+     - R5, conservation
+   * - ``top_tables_under_traffic``
+     - team 1
+     - threshold reloads and back-to-back ``SWAP`` under traffic
+     - ``BANK`` bit, swap timing
+   * - ``top_gate_edges``
+     - team 1
+     - second pulses with onsets one sample inside and outside the gate, at
+       both ends, with ``PRE`` 0 to 32
+     - R4, gate edge rule
+   * - ``top_undershoot``
+     - team 1
+     - small pulses on the undershoot of large ones, with ``TAIL_WINDOW``
+     - R1, ``RIDING``
+   * - ``top_overrange_stuck``
+     - team 1
+     - over-range and missing samples, stuck bits and their W1C clear
+     - bad samples, ``CHANNEL_FAULT``, ``STUCK``
+   * - ``top_stall``
+     - team 1
+     - output held off for 25,000 clocks at about 1 Mcps per channel
+     - drops, ``AFTER_LOSS``, R9
+   * - ``top_registers_netlist``
+     - Icarus 1, outside ``make test``
+     - the register case on the netlist that Icarus reads
+     - portability of the design and testbench
+
+The Icarus run is left out of ``make test`` because Icarus needs several
+minutes to compile the flat netlist and about as long again to simulate the
+5,000 clocks of the register case.
+
+Measurement runs
+~~~~~~~~~~~~~~~~
+
+``make measure`` runs these cases once each in the team simulator, checks
+them against the model like any other run (``stall`` is the run of
+``make test``), and then prints every figure of
+merit with its target through ``python -m slk_model.measure``. A figure that
+misses its target fails the run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Figures
+     - Finding
+   * - ``rate``
+     - sustained rate at 1 Mcps per channel on all 16 channels with 50 %
+       ready, loss and dead time
+     - R9, S1
+   * - ``stall``
+     - records kept and dropped around a long output stall
+     - R9
+   * - ``pileup_pairs``
+     - pile-up detection efficiency over amplitude ratio and separation
+     - R1, R11
+   * - ``pileup_single``
+     - false pile-up flags on single pulses
+     - R8
+   * - ``timing``
+     - time resolution with and without the fraction-correction table
+     - R7
+   * - ``class_agreement``
+     - class agreement with the double-precision model
+     - R6
+
+Not covered at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The ratio corner of R10 (tail = total - 1 near a power of two) is left to
+  the event processor's unit test.
+* A polarity change under traffic (R12) and a DC step on a busy channel (S2)
+  have no top-level case.
+* The 64-bit wrap of ``now`` (R3 beyond the 48-bit wrap) and a stall of
+  2\ :sup:`47` clocks (S3) cannot be reached in simulation, because a sync
+  load clears bits 63:48.
+* Only the ``rate`` case uses a ready chance between 1 and 99 %, so random
+  back-pressure and long stalls are exercised by ``make measure`` only.
+
+Cover points
+------------
+
+The monitors carry these cover points as ``cover property`` statements, and
+they also count them and print the counts at the end of every team simulator
+and Verilator run (lines starting with ``[tb] cover``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Event
+   * - ``cover_read``, ``cover_write``
+     - completed read and write without error
+   * - ``cover_read_error``, ``cover_write_error``
+     - read and write answered with ``pslverr``
+   * - ``cover_partial_strobe``
+     - write with ``pstrb`` other than 4'b1111
+   * - ``cover_back_to_back``
+     - APB setup in the clock after ``pready``
+   * - ``cover_access_at_clock_zero``
+     - APB setup phase in clock 0
+   * - ``cover_record``
+     - second beat handshake
+   * - ``cover_stalled_beat``, ``cover_stalled_last``
+     - first or second beat held by ``tready`` low
+   * - ``cover_long_stall``
+     - a beat held for 64 clocks
+   * - ``cover_back_to_back`` (stream)
+     - a record's first beat in the clock after the previous record's last
+   * - ``cover_reset_while_valid``
+     - ``rst_n`` falls while a beat is offered
