@@ -10,9 +10,11 @@ import numpy as np
 from . import block
 from . import channel as channel_model
 from . import files
+from . import review
 from . import spec
 
 OUTPUT_LAG = (2, 1)
+READ_CLOCK = 2
 IDLE_MARGIN = 64
 SAMPLE_COUNTER_LAG = block.STATUS_LAG
 
@@ -89,6 +91,7 @@ class Checker:
         for segment, rtl in zip(segments, rtl_segments):
             self.check_records(segment, rtl)
         self.check_reads(reads)
+        review.run(self)
 
     # Records
     def check_records(self, segment, rtl):
@@ -242,7 +245,8 @@ class Checker:
                 if read["data"]:
                     report.error(f"read 0x{address:04x}: error read returned 0x{read['data']:08x}")
                 continue
-            clock = start + 3
+            # A read returns the contents of the second access clock, the one before pready
+            clock = start + READ_CLOCK
             if read["clock"] not in (start + 3, start + 4) and segment.final:
                 report.note(f"read 0x{address:04x} logged in clock {read['clock']}, issued in {start}")
             expectation = self.expect(segment, kind, clock, reads, read)
@@ -486,7 +490,7 @@ class Checker:
                     continue
                 ch = kind[1]
                 name = next(key for key, value in spec.COUNTER_OFFSETS.items() if value == kind[2])
-                when, _start = self.snapshot_window(segment, start + 3)
+                when, _start = self.snapshot_window(segment, start + READ_CLOCK)
                 if when is None:
                     continue
                 key = (ch, name, when)

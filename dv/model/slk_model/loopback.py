@@ -37,9 +37,9 @@ def emulate(casedir):
                 kind = block.decode(address)
                 value = 0
                 if kind is not None and kind[0] == "counter" and kind[2] < spec.COUNTER_OFFSETS["LIVE_LO"]:
-                    value = nominal_count(checker, segment, kind[1], kind[2], start + 3)
+                    value = nominal_count(checker, segment, kind[1], kind[2], start + check.READ_CLOCK)
                 elif kind is not None:
-                    expectation = checker.expect(segment, kind, start + 3, [], None)
+                    expectation = checker.expect(segment, kind, start + check.READ_CLOCK, [], None)
                     if expectation is not None:
                         if expectation.kind == "exact":
                             value = expectation.value & expectation.mask

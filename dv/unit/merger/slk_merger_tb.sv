@@ -452,6 +452,23 @@ module slk_merger_tb;
     end
   endtask
 
+  // One time stamp on every channel, each record arriving at an empty queue,
+  // with fractions in an order unrelated to the channel numbers
+  task automatic same_stamp_fractions(input int rounds);
+    slk_record_t record;
+    time_t ts;
+    int offset;
+    for (int round = 0; round < rounds; round++) begin
+      ts = now + 1;
+      offset = below(64);
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        record = make_record(channel, ts, (offset + 37 * (NUM_CHANNELS - 1 - channel)) % 64);
+        drive(1'b1, record);
+      end
+      drain();
+    end
+  endtask
+
   // Fill every queue with TREADY low, then time the drain
   task automatic rate();
     slk_record_t record;
@@ -593,6 +610,11 @@ module slk_merger_tb;
     same_stamp(6, 1'b1);
     same_stamp(6, 1'b0);
     phase_done("same-stamp");
+
+    // Equal stamps, fraction order against channel order, empty queues
+    restart(64'h0000_4321_0000_0000);
+    same_stamp_fractions(4);
+    phase_done("same-stamp-fractions");
 
 `ifndef SLK_DIRECTED_ONLY
     // Time base wraps through zero

@@ -39,6 +39,13 @@ def case_tail_below_total(rng):
             total = min(total, spec.SUM_MAX)
             events.append((index % 16, total, total - 1, total, 0))
             events.append((index % 16, total, total, total, 0))
+
+    # Totals at the top of their interval, where the midpoint reciprocal is too large
+    for index in range(1024):
+        for shift in (6, 10):
+            total = min(((1024 + index) << shift) + (1 << shift) - 1, spec.SUM_MAX)
+            events.append((index % 16, total, total - 1, total, 0))
+    events.append((0, (1 << 20) + 1023, (1 << 20) + 1022, (1 << 20) + 1023, 0))
     return 0, events
 
 

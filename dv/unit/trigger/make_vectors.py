@@ -16,12 +16,19 @@ ARMABLE_FROM = 600
 BASELINE = 1000
 
 
-def trigger_decisions(x, config):
-    """Decisions of the trigger with every sample from ARMABLE_FROM armable outside hold-off."""
+def trigger_decisions(x, config, changes=()):
+    """Decisions of the trigger with every sample from ARMABLE_FROM armable outside hold-off.
+
+    A change (t, marked, settings) puts new settings on the ports from sample t. Only a marked
+    change is taken, and it governs sample t onwards; an unmarked one leaves the old settings.
+    """
     decisions = []
     arm = None
     holdoff_end = -1
+    taken = {t: settings for t, marked, settings in changes if marked}
     for t in range(len(x)):
+        if t in taken:
+            config = taken[t]
         rise = config["rise"]
         rise_value = x[t] - (x[t - rise] if t >= rise else 0)
         if arm is None and t >= ARMABLE_FROM and t > holdoff_end and rise_value >= config["threshold"]:
@@ -134,10 +141,23 @@ def case_holdoff(seed):
     return config, trace.samples()
 
 
+def case_settings(seed):
+    """Trigger settings changed on the ports with and without the applied marker."""
+    trace = Trace(5600, seed)
+    for index in range(32):
+        trace.pulse(700 + 150 * index + 0.25, 2000 if index % 2 else 200)
+    first = spec.default_config()
+    second = dict(first)
+    second.update(threshold=400, rise=3, cfd_delay=4, cfd_fraction=128)
+    # Changes fall midway between pulses, where no arm or hold-off is running
+    changes = [(1525, False, second), (2575, True, second), (3475, False, first), (4525, True, first)]
+    return first, trace.samples(), changes
+
+
 CASES = {
     "amplitudes": case_amplitudes, "phases": case_phases, "on_tail": case_on_tail,
     "undershoot": case_undershoot, "no_crossing": case_no_crossing,
-    "width_failure": case_width_failure, "holdoff": case_holdoff,
+    "width_failure": case_width_failure, "holdoff": case_holdoff, "settings": case_settings,
 }
 
 
@@ -147,8 +167,10 @@ def main():
         return 2
     outdir = sys.argv[1]
     for index, (name, builder) in enumerate(CASES.items()):
-        config, x = builder(index + 1)
-        decisions = trigger_decisions(x, config)
+        built = builder(index + 1)
+        config, x = built[:2]
+        changes = built[2] if len(built) > 2 else []
+        decisions = trigger_decisions(x, config, changes)
         folder = os.path.join(outdir, name)
         os.makedirs(folder, exist_ok=True)
         fields = ("threshold", "rise", "cfd_delay", "cfd_fraction", "min_width", "holdoff", "pre", "short", "long")
@@ -156,6 +178,12 @@ def main():
             handle.write("cfg " + " ".join(str(config[field]) for field in fields) + "\n")
             for value in x:
                 handle.write(f"{value}\n")
+
+        # Settings changes: sample, applied marker, then the settings as on the cfg line
+        if changes:
+            with open(os.path.join(folder, "settings.txt"), "w") as handle:
+                for t, marked, settings in changes:
+                    handle.write(f"{t} {int(marked)} " + " ".join(str(settings[field]) for field in fields) + "\n")
         with open(os.path.join(folder, "expected.txt"), "w") as handle:
             for decision in decisions:
                 handle.write(" ".join(str(item) for item in decision) + "\n")

@@ -92,6 +92,9 @@ module tb_slk_trigger;
   bit     expect_holdoff[];
   bit     expect_busy   [];
   longint sample_count;
+  longint change_sample [ $];
+  bit     change_marked [ $];
+  int     change_word   [ $];
 
   // Vary the side band on seeds above 1
   function automatic logic [BASE_W-1:0] baseline_at(input longint t);
@@ -150,6 +153,40 @@ module tb_slk_trigger;
     end
     $fclose(file);
     return 1'b1;
+  endfunction
+
+  // Optional settings changes: sample, applied marker and nine settings per line
+  function automatic void read_settings(input string path);
+    int     file;
+    longint sample;
+    int     marked;
+    int     word   [9];
+    change_sample.delete();
+    change_marked.delete();
+    change_word.delete();
+    file = $fopen(path, "r");
+    if (file == 0) return;
+    while ($fscanf(
+        file,
+        "%d %d %d %d %d %d %d %d %d %d %d",
+        sample,
+        marked,
+        word[0],
+        word[1],
+        word[2],
+        word[3],
+        word[4],
+        word[5],
+        word[6],
+        word[7],
+        word[8]
+    ) == 11) begin
+      change_sample.push_back(sample);
+      change_marked.push_back(marked != 0);
+      foreach (word[index]) change_word.push_back(word[index]);
+    end
+    if (!$feof(file)) report_error($sformatf("%s: unreadable line", path));
+    $fclose(file);
   endfunction
 
   function automatic bit read_expected(input string path);
@@ -411,6 +448,8 @@ module tb_slk_trigger;
   // Drive one case from reset to the end of its drain
   task automatic run_case();
     longint last;
+    int     change_index;
+    bit     marked;
     threshold = SAMPLE_W'(config_word[0]);
     rise = RISE_W'(config_word[1]);
     cfd_delay = CFD_DELAY_W'(config_word[2]);
@@ -444,7 +483,26 @@ module tb_slk_trigger;
     monitoring = 1'b1;
     rst_n <= 1'b1;
     last = longint'(stimulus[sample_count-1]);
+    change_index = 0;
     for (longint t = 0; t < sample_count + DRAIN_CLOCKS; t++) begin
+      marked = t == 0;
+
+      // Put new settings on the ports, marked or not
+      if (change_index < change_sample.size() && change_sample[change_index] == t) begin
+        threshold <= SAMPLE_W'(change_word[9*change_index+0]);
+        rise <= RISE_W'(change_word[9*change_index+1]);
+        cfd_delay <= CFD_DELAY_W'(change_word[9*change_index+2]);
+        cfd_fraction <= CFD_FRACTION_W'(change_word[9*change_index+3]);
+        min_width <= MIN_WIDTH_W'(change_word[9*change_index+4]);
+        holdoff <= HOLDOFF_W'(change_word[9*change_index+5]);
+        pre <= PRE_W'(change_word[9*change_index+6]);
+        short_len <= GATE_W'(change_word[9*change_index+7]);
+        long_len <= GATE_W'(change_word[9*change_index+8]);
+        marked = marked || change_marked[change_index];
+        $display("  %s: settings changed at sample %0d, %s", case_name, t,
+                 change_marked[change_index] ? "marked applied" : "not marked");
+        change_index++;
+      end
       samples.valid <= 1'b1;
       samples.sample <= SAMPLE_W'(t < sample_count ? longint'(stimulus[t]) : last);
       samples.bad <= 1'b0;
@@ -457,7 +515,7 @@ module tb_slk_trigger;
       samples.fault <= fault_at(t);
       samples.enabled <= 1'b1;
       samples.arm_allowed <= t < sample_count;
-      samples.applied <= t == 0;
+      samples.applied <= marked;
       @(posedge clk);
       if (t > 0 && t % REPORT_EVERY == 0) begin
         $display("  %s: %0d samples, %0d decisions, %0d triggers", case_name, t, seen_kind.size(),
@@ -525,6 +583,7 @@ module tb_slk_trigger;
           ) && read_expected(
               {folder, "/", case_name, "/expected.txt"}
           )) begin
+        read_settings({folder, "/", case_name, "/settings.txt"});
         if (stimulus.size() == 0) begin
           report_error("no samples");
         end else begin
