@@ -20,8 +20,16 @@ TOP_DIRECTED := \
 	tables_under_traffic:1:team:140000 \
 	gate_edges:1:team:100000 \
 	undershoot:1:team:100000 \
-	overrange_stuck:1:team:180000 \
-	stall:1:team:160000
+	overrange_stuck:1:team,verilator:180000 \
+	stall:1:team:160000 \
+	loss_burst:1:team:60000 \
+	local_level:1:team:60000 \
+	sync_mid_run:1:team:100000 \
+	pileup_shapes:1:team:60000 \
+	polarity_live:1:team:60000 \
+	slow_tail_rate:1:team:80000 \
+	dc_step:1:team:80000 \
+	apply_busy:1:team:40000
 
 # Measurement cases in make measure, on the team simulator. The stall case of
 # make test is measured as well.

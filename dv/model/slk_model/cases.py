@@ -353,6 +353,7 @@ def case_gate_edges(seed):
                     second_arrival -= error
                 lane.add_pulse(second_arrival, amplitude * 0.5, gen.GAMMA)
                 time += 1500
+    case.meta["review"] = "gate_edges"
     case.finish(channels, length - 1500)
     return case
 
@@ -442,6 +443,9 @@ def case_reset_mid_traffic(seed):
     length = 30000
     case = Case("reset_mid_traffic", length, seed)
     channels = (0, 1, 2, 3)
+    riding = spec.default_config()
+    riding["tail_window"] = 300
+    case.configure_all(channels, riding)
     case.start(channels)
     case.cmds.ready(100)
     for ch in channels:
@@ -736,6 +740,281 @@ def case_registers(seed):
     return case
 
 
+# Design review cases
+def enabled_clocks(changes, channel, length):
+    """Clocks with RUN and the channel's ENABLE bit both set, from (effect, run, enable) steps."""
+    total = 0
+    for (start, run, enable), (stop, _run, _enable) in zip(changes, changes[1:] + [(length, 0, 0)]):
+        if run and enable >> channel & 1:
+            total += stop - start
+    return total
+
+
+def case_local_level(seed):
+    length = 24000
+    case = Case("local_level", length, seed)
+    rng = np.random.default_rng(seed)
+    ramp = spec.default_config()
+    ramp["cfd_delay"] = 1
+    ramp["cfd_fraction"] = 255
+    case.configure(2, ramp)
+    case.apply(0x4)
+    case.start((0, 1, 2))
+    case.stim.lanes[2].noise = 0.3
+    probes = []
+    for index in range(8):
+        time = 3500.0 + 2400 * index + rng.uniform()
+
+        # Channel 0: a small pulse 40 samples into the tail of a large one, and a lone one
+        case.stim.pulse(0, time, 8000, gen.GAMMA)
+        case.stim.pulse(0, time + 40 + rng.uniform(), 1000, gen.GAMMA)
+        case.stim.pulse(0, time + 1200 + rng.uniform(), 1000, gen.GAMMA)
+
+        # Channel 1: the same in the undershoot of a large pulse
+        case.stim.pulse(1, time, 8000, gen.GAMMA, undershoot=1.0)
+        case.stim.pulse(1, time + 150 + rng.uniform(), 1000, gen.GAMMA, undershoot=1.0)
+        case.stim.pulse(1, time + 1200 + rng.uniform(), 1000, gen.GAMMA, undershoot=1.0)
+
+    # Channel 2: ramps of 30 LSB per sample over 35 samples. With a CFD delay of 1 and a
+    # fraction of 255 the CFD stays negative while the ramp rises, so each ramp gives two
+    # arms of 16 samples without a crossing and ends before a third can arm
+    lane = case.stim.lanes[2]
+    for index in range(6):
+        start = 4000 + 3000 * index
+        lane.analog[start:start + 35] += 30.0 * np.arange(1, 36)
+        lane.analog[start + 35:start + 400] += 1050.0
+        probes.append(start)
+    case.meta["review"] = "local_level"
+    case.meta["ramps"] = probes
+    case.meta["rejected_per_ramp"] = 2
+    case.cmds.at(length - 1500).write(spec.REG_CONTROL, 0)
+    case.cmds.wait(1200)
+    case.cmds.write(spec.REG_COMMAND, spec.COMMAND_SNAPSHOT)
+    case.cmds.read(spec.channel_address(2, spec.COUNTER_OFFSETS["REJECTED"]), 2 * len(probes))
+    case.cmds.read(spec.channel_address(2, spec.COUNTER_OFFSETS["TRIGGERS"]), 0)
+    case.snapshot_reads((0, 1, 2))
+    case.cmds.end()
+    return case
+
+
+def case_sync_mid_run(seed):
+    length = 40000
+    case = Case("sync_mid_run", length, seed)
+    channels = (0, 1, 2, 3)
+    cmds = case.cmds
+    case.start(channels, run=False)
+
+    # Armed while stopped, then RUN set: the edge arrives mid-run and must not load
+    cmds.write(spec.REG_SYNC_VALUE_LO, 0x00100000)
+    cmds.write(spec.REG_SYNC_VALUE_HI, 0)
+    cmds.write(spec.REG_COMMAND, spec.COMMAND_SYNC_ARM)
+    cmds.at(3000).write(spec.REG_CONTROL, 1)
+    for ch in channels:
+        case.stim.poisson(ch, 3500, 17000, RATE_PER_SAMPLE, (200, 8000))
+    cmds.at(9000).sync()
+    status_mask = spec.STATUS_SYNC_ARMED | spec.STATUS_SYNC_MISSED | spec.STATUS_SYNC_LOADED
+    cmds.read(spec.REG_STATUS, spec.STATUS_SYNC_MISSED, status_mask)
+
+    # now was never loaded, so the snapshot holds the clock that completes the write
+    snapshot = cmds.clock
+    cmds.write(spec.REG_COMMAND, spec.COMMAND_SNAPSHOT)
+    cmds.read(spec.REG_SNAP_NOW_LO, snapshot + 3)
+    cmds.read(spec.REG_SNAP_NOW_HI, 0)
+    cmds.write(spec.REG_STATUS, spec.STATUS_SYNC_MISSED)
+
+    # Stopped and drained: the edge loads, and the first records count from the load
+    cmds.at(18000).write(spec.REG_CONTROL, 0)
+    cmds.at(20000).write(spec.REG_COMMAND, spec.COMMAND_SYNC_ARM)
+    edge = cmds.clock
+    cmds.sync()
+    cmds.read(spec.REG_STATUS, spec.STATUS_SYNC_LOADED, status_mask)
+    snapshot = cmds.clock
+    cmds.write(spec.REG_COMMAND, spec.COMMAND_SNAPSHOT)
+    # The edge clock is t0, so now reads SYNC_VALUE + (t - t0) from t0 + 3 on
+    case.meta["review"] = "sync_mid_run"
+    case.meta["load_value"] = 0x00100000
+    case.meta["load_edge"] = edge
+    cmds.read(spec.REG_SNAP_NOW_LO, 0x00100000 + (snapshot + 3) - edge)
+    cmds.read(spec.REG_SNAP_NOW_HI, 0)
+    cmds.write(spec.REG_CONTROL, 1)
+    for ch in channels:
+        case.stim.poisson(ch, 21000, length - 2500, RATE_PER_SAMPLE, (200, 8000))
+    case.finish(channels, length - 1500)
+    return case
+
+
+def case_pileup_shapes(seed):
+    length = 30000
+    case = Case("pileup_shapes", length, seed)
+    rng = np.random.default_rng(seed)
+    high_threshold = spec.default_config()
+    high_threshold["threshold"] = 150
+    case.configure(2, high_threshold)
+    case.apply(0x4)
+    case.start((0, 1, 2))
+    separations = (9, 12, 15)
+    for index in range(10):
+        time = 3500.0 + 2500 * index
+        kind = gen.GAMMA if index % 2 else gen.NEUTRON
+
+        # Channel 0: a lone 8,000 LSB pulse. Channel 1: 800 LSB on it 20 ns later
+        case.stim.pulse(0, time + rng.uniform(), 8000, kind)
+        pair = case.stim.pair(1, time + rng.uniform(), 8000, 800, 20.0, (kind, gen.GAMMA))
+
+        # Channel 2: 60 LSB below the arming threshold, then 600 LSB some samples later
+        separation = separations[index % len(separations)]
+        small = time + rng.uniform()
+        case.stim.pulse(2, small, 60, gen.GAMMA, pair=1000 + index)
+        case.stim.pulse(2, small + separation, 600, gen.GAMMA, pair=1000 + index)
+    case.meta["review"] = "pileup_shapes"
+    case.finish((0, 1, 2), length - 1500)
+    return case
+
+
+def case_polarity_live(seed):
+    length = 30000
+    case = Case("polarity_live", length, seed)
+    cmds = case.cmds
+    for ch in (0, 1, 2):
+        case.stim.poisson(ch, 3000, length - 2500, RATE_PER_SAMPLE, (200, 8000))
+    steps = []
+    cmds.at(4).write(spec.REG_ENABLE, 0x5)
+    steps.append((cmds.clock, 0, 0x5))
+    case.load_thresholds((0, 1, 2))
+    case.swap()
+    cmds.write(spec.REG_CONTROL, 1)
+    steps.append((cmds.clock, 1, 0x5))
+
+    # Channel 1 enabled under traffic, which starts its warm-up
+    cmds.at(8000).write(spec.REG_ENABLE, 0x7)
+    steps.append((cmds.clock, 1, 0x7))
+
+    # Channel 0 inverted under traffic, later back; channel 2 keeps running as reference
+    inverted = spec.default_config()
+    inverted["polarity"] = 1
+    cmds.at(10000)
+    case.configure(0, inverted)
+    cmds.write(spec.REG_APPLY, 0x1)
+    cmds.wait(600)
+    for _ in range(4):
+        cmds.read_log(spec.channel_address(0, spec.CH_BASELINE_STATUS))
+        cmds.wait(400)
+    cmds.at(16000)
+    case.configure(0, spec.default_config())
+    cmds.write(spec.REG_APPLY, 0x1)
+    cmds.wait(600)
+    for _ in range(4):
+        cmds.read_log(spec.channel_address(0, spec.CH_BASELINE_STATUS))
+        cmds.wait(400)
+    cmds.at(length - 1500).write(spec.REG_CONTROL, 0)
+    steps.append((cmds.clock, 0, 0x7))
+    cmds.wait(1200)
+    cmds.read_log(spec.REG_STATUS)
+    case.snapshot_reads((0, 1, 2))
+    cmds.end()
+    case.meta["review"] = "polarity_live"
+    case.meta["enabled_clocks"] = {str(ch): enabled_clocks(steps, ch, cmds.clock) for ch in (0, 1, 2)}
+    case.meta["levels"] = {str(ch): case.stim.lanes[ch].baseline for ch in (0, 1, 2)}
+    return case
+
+
+def case_slow_tail_rate(seed):
+    length = 40000
+    case = Case("slow_tail_rate", length, seed)
+    channels = (0, 1, 2, 3)
+    case.start(channels)
+    for ch in channels:
+        case.stim.poisson(ch, 3000, length - 2500, RATE_PER_SAMPLE, (200, 8000), kinds=(gen.SLOW_TAIL, gen.SLOW_TAIL))
+    case.cmds.at(8000)
+    while case.cmds.clock < length - 3000:
+        for ch in channels:
+            case.cmds.read_log(spec.channel_address(ch, spec.CH_BASELINE_STATUS))
+        case.cmds.wait(1500)
+    case.meta["review"] = "baseline_truth"
+    case.meta["levels"] = {str(ch): case.stim.lanes[ch].baseline for ch in channels}
+    case.finish(channels, length - 1500)
+    return case
+
+
+def case_dc_step(seed):
+    length = 40000
+    case = Case("dc_step", length, seed)
+    channels = (0, 1)
+    config = spec.default_config()
+    config["exc_time"] = 64
+    case.configure_all(channels, config)
+    case.start(channels)
+    step_at = 14000
+    for ch in channels:
+        case.stim.poisson(ch, 3000, length - 2500, RATE_PER_SAMPLE, (200, 8000))
+    # Channel 0 steps up by 40 LSB, channel 1 stays as a reference
+    case.stim.lanes[0].add_step(step_at, 40.0)
+    case.cmds.at(8000)
+    while case.cmds.clock < length - 3000:
+        for ch in channels:
+            case.cmds.read_log(spec.channel_address(ch, spec.CH_BASELINE_STATUS))
+        case.cmds.wait(300)
+    case.meta["review"] = "baseline_truth"
+    case.meta["levels"] = {str(ch): case.stim.lanes[ch].baseline for ch in channels}
+    case.meta["step"] = {"channel": 0, "at": step_at, "height": 40.0}
+    case.finish(channels, length - 1500)
+    return case
+
+
+def case_apply_busy(seed):
+    length = 12000
+    case = Case("apply_busy", length, seed, noise=0.0)
+    channels = (0, 1, 2, 3)
+    case.start(channels)
+    changed = spec.default_config()
+    changed["pre"] = 20
+    changed["cfd_delay"] = 4
+    changed["threshold"] = 80
+    case.cmds.at(3000)
+    for ch in channels:
+        case.configure(ch, changed)
+
+    # The APPLY write completes in clock w. Channel c has a pulse whose arm starts at
+    # w - offset: in progress at the write, deciding at it, or a trigger on its way.
+    # Channel 3 stays idle and copies exactly 8 clocks after the write
+    written = case.cmds.clock + 3
+    offsets = {0: 1, 1: 3, 2: 12}
+    for ch, offset in offsets.items():
+        target = written - offset
+        arrival = float(target) - 1.0
+        for _attempt in range(6):
+            trial = gen.Lane(length, case.stim.lanes[ch].baseline, 0.0)
+            trial.analog = case.stim.lanes[ch].analog.copy()
+            trial.add_pulse(arrival, 3000, gen.GAMMA)
+            data, _valid, _over = trial.quantize()
+            found = first_onset(data.tolist(), spec.default_config(), target - 30)
+            if found is None:
+                arrival += 1.0
+                continue
+            if found["onset"] == target:
+                break
+            arrival -= found["onset"] - target
+        case.stim.pulse(ch, arrival, 3000, gen.GAMMA)
+        # A later pulse under the new settings
+        case.stim.pulse(ch, arrival + 2000.3, 3000, gen.GAMMA)
+    case.stim.pulse(3, written + 2000.3, 3000, gen.GAMMA)
+    case.apply(0xF)
+    # Reads return clocks w + 3, w + 7 and w + 11, around the idle channel's copy in w + 8
+    case.cmds.read(spec.REG_APPLY, 0xF)
+    case.cmds.read(spec.REG_APPLY, 0xF)
+    case.cmds.read(spec.REG_APPLY, 0x7)
+    case.cmds.at(written + 400)
+    case.cmds.read(spec.REG_APPLY, 0x0)
+    for ch in channels:
+        case.cmds.read(spec.channel_address(ch, spec.ACTIVE_OFFSET + 0x0C),
+                       spec.pack_channel_register(0x0C, changed))
+    case.meta["review"] = "apply_busy"
+    case.meta["apply_written"] = written
+    case.meta["arm_onsets"] = {str(ch): written - offset for ch, offset in offsets.items()}
+    case.finish(channels, length - 1500)
+    return case
+
+
 CASES = {
     "basic": case_basic, "rate": case_rate, "stall": case_stall,
     "pileup_pairs": case_pileup_pairs, "pileup_single": case_pileup_single,
@@ -745,6 +1024,9 @@ CASES = {
     "reset_mid_traffic": case_reset_mid_traffic, "sync": case_sync,
     "apply_under_traffic": case_apply_under_traffic, "apply_edge": case_apply_edge,
     "loss_burst": case_loss_burst,
+    "local_level": case_local_level, "sync_mid_run": case_sync_mid_run,
+    "pileup_shapes": case_pileup_shapes, "polarity_live": case_polarity_live,
+    "slow_tail_rate": case_slow_tail_rate, "dc_step": case_dc_step, "apply_busy": case_apply_busy,
     "snapshot_clear": case_snapshot_clear,
     "registers": case_registers,
 }

@@ -10,21 +10,24 @@ SAMPLE_NS = 2.0
 FINE = 128
 GAMMA = "gamma"
 NEUTRON = "neutron"
+SLOW_TAIL = "slow_tail"
 
 # Scintillator light, times in ns
 LIGHT_RISE_NS = 0.5
 FAST_NS = 3.5
 SLOW_NS = 60.0
-SLOW_FRACTION = {GAMMA: 0.10, NEUTRON: 0.30}
+SLOW_FRACTION = {GAMMA: 0.10, NEUTRON: 0.30, SLOW_TAIL: 0.05}
+SLOW_DECAY_NS = {SLOW_TAIL: 150.0}
 TARGET_RISE_NS = 2.0
 
 
 def light(times_ns, kind):
     """Light emission with fast and slow components, unit integral per component."""
     slow = SLOW_FRACTION[kind]
+    decay = SLOW_DECAY_NS.get(kind, SLOW_NS)
     t = np.maximum(times_ns, 0.0)
     rise = 1.0 - np.exp(-t / LIGHT_RISE_NS)
-    value = rise * ((1.0 - slow) / FAST_NS * np.exp(-t / FAST_NS) + slow / SLOW_NS * np.exp(-t / SLOW_NS))
+    value = rise * ((1.0 - slow) / FAST_NS * np.exp(-t / FAST_NS) + slow / decay * np.exp(-t / decay))
     return np.where(times_ns >= 0.0, value, 0.0)
 
 
@@ -89,7 +92,7 @@ _SHAPE_CACHE = {}
 def shape(kind, undershoot=0.0, rise_ns=TARGET_RISE_NS):
     key = (kind, undershoot, rise_ns)
     if key not in _SHAPE_CACHE:
-        length = 1500 if undershoot else 600
+        length = 1500 if undershoot or kind == SLOW_TAIL else 600
         _SHAPE_CACHE[key] = PulseShape(kind, front_end_sigma(rise_ns), length_samples=length,
                                        undershoot=undershoot)
     return _SHAPE_CACHE[key]
