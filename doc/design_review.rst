@@ -5,10 +5,10 @@ The architecture was reviewed before any RTL was written, by reviewers who
 had not taken part in it and who worked concrete cases through the plan step
 by step. A second review of the plan added four cases later. Every fault they
 could show is listed below with the fix that went into the design and the test
-or run that covers it. A row whose covering test has not landed says so.
+or run that covers it.
 
-Test names refer to the test plan in the verification document (make targets
-``test-<name>``).
+Test names refer to the test plan in the verification document. A test runs
+with ``make test-<name>``, and a measurement with ``make measure-<case>``.
 
 First review
 ------------
@@ -31,7 +31,7 @@ First review
      - high
      - The CFD is taken from the level latched at arming. An arm that finds
        no crossing is counted as rejected and its clocks are dead time.
-     - not yet covered
+     - ``top_local_level`` (records and timing shift on a tail and in an undershoot, ``REJECTED`` for arms without a crossing), ``top_undershoot``
    * - R2
      - Sync armed while stopped, then ``RUN`` set. The edge arrives mid-run,
        ``now`` jumps back, queued records wait for milliseconds and output
@@ -39,14 +39,14 @@ First review
      - high
      - The stopped-and-empty test is made in the clock of the load. One load
        per arm. An edge that cannot load sets ``SYNC_MISSED``.
-     - not yet covered
+     - ``top_sync_mid_run`` (edge mid-run missed, load while stopped, time stamps against the truth), ``top_sync``
    * - R3
      - ``now`` wraps, at once after a load just below the wrap. A modular
        deadline sends a record early and out of order, or a wider deadline
        is never reached and the queue blocks.
      - high
      - Eligibility and order use serial-number arithmetic on the time stamp.
-     - not yet covered
+     - ``top_sync`` (load 15,000 clocks below the 48-bit wrap, traffic across it), ``merger`` (wrap phase)
    * - R4
      - A 1,000 LSB event with an 8,000 LSB pulse starting 2 samples before
        its gate end. The second trigger's CFD time lies after the gate, so
@@ -54,7 +54,7 @@ First review
      - medium
      - Triggers and pile-up marks carry their onset and are matched to gates
        by onset.
-     - not yet covered
+     - ``top_gate_edges`` (onsets -1, 0 and +1 from both gate edges, flags checked by the rule)
    * - R5
      - A counter clear in the clock of a loss increment zeroes the count, so
        a trigger has neither record nor loss count. A snapshot followed by a
@@ -62,7 +62,7 @@ First review
      - medium
      - A clear loads that clock's increment. One snapshot-and-clear command
        acts on one edge.
-     - not yet covered
+     - ``top_snapshot_clear`` (three snapshot-and-clear commands on 16 busy channels, conservation)
    * - R6
      - The baseline rounded to Q14.2 before subtraction. The gate length
        times the rounding error reaches 32 LSB-samples on the total, and
@@ -70,14 +70,14 @@ First review
      - high
      - The baseline is subtracted as Q14.10 and rounded once to the
        integral's two fraction bits.
-     - not yet covered
+     - ``make measure-class_agreement``
    * - R7
      - Linear CFD interpolation on fast pulses gives 229 ps rms at a 1.1 ns
        rise and 115 ps at 1.7 ns, whatever the CFD delay and fraction.
      - high
      - A 64-entry fraction-correction table shared by all channels. The
        timing figure is measured at a 2.0 ns rise.
-     - not yet covered
+     - ``make measure-timing`` (loaded and identity tables)
    * - R8
      - A single 2,000 LSB pulse. Its second difference has a positive tail
        lobe of about a third of the amplitude, far above any usable
@@ -87,7 +87,7 @@ First review
      - The single-pulse pattern is positive, negative, then a positive tail
        of any height. Only a second negative lobe below the hysteresis marks
        pile-up.
-     - not yet covered
+     - ``top_pileup_shapes`` (lone 8,000 LSB unflagged, 8,000 + 800 LSB at 20 ns flagged), ``make measure-pileup_single``
    * - R9
      - After a stall the eight oldest records sit on one channel. Each pop
        waits for a RAM read of the next key and a 16-way minimum, about
@@ -95,7 +95,7 @@ First review
      - medium
      - The budget is one record per four clocks, and the first two keys of
        each queue are kept in flops.
-     - not yet covered
+     - ``merger`` (rate phase, one record per four clocks from full queues), ``make measure-rate``
    * - R10
      - Tail = total - 1 with total = 2\ :sup:`20` + 1023. The midpoint
        reciprocal is slightly too large, the product wraps to 0x001F and the
@@ -103,7 +103,7 @@ First review
      - low
      - The ratio saturates at 0xFFFF, and tail >= total gives 0xFFFF
        directly.
-     - not yet covered
+     - ``processor`` (``tail_below_total`` case, totals at the top of every interval and 2\ :sup:`20` + 1023)
    * - R11
      - A 60 LSB pulse below the arming threshold, then 15 samples later a
        600 LSB pulse. The pile-up mark arrives before the second pulse's
@@ -111,7 +111,7 @@ First review
      - medium
      - The channel keeps the latest mark and trigger onsets and checks them
        when an event opens.
-     - not yet covered
+     - ``top_pileup_shapes`` (60 LSB 9, 12 and 15 samples ahead of 600 LSB, ``PILEUP`` set)
    * - R12
      - A polarity change applied while the channel runs gives a spurious
        event and a stale baseline. Warm-up after enable was counted as live
@@ -119,7 +119,7 @@ First review
      - low
      - A polarity change re-seeds the baseline and restarts warm-up. Warm-up
        is dead time.
-     - not yet covered
+     - ``top_polarity_live`` (polarity flipped and restored under traffic, an enable under traffic, ``LIVE`` + ``DEAD`` against the enabled clocks)
 
 Second review
 -------------
@@ -143,7 +143,7 @@ Second review
      - Samples from an arm to the end of its trigger's gates (or hold-off,
        if later) are busy and never update the baseline or the noise
        estimate.
-     - not yet covered
+     - ``top_slow_tail_rate`` (1 Mcps, 5 % slow light of 150 ns, ``BASELINE_STATUS`` within 1.5 LSB of the lane level)
    * - S2
      - A DC step of 40 LSB on a channel running at 1 Mcps. Every quiet
        sample lies outside the window, and each trigger restarted the
@@ -151,7 +151,7 @@ Second review
      - high
      - A trigger does not restart the excursion timer. Busy samples pause
        it, and only a run of 16 samples inside the window clears it.
-     - not yet covered
+     - ``top_dc_step`` (40 LSB step at 1 Mcps, baseline within 1.5 LSB of the new level inside 8,000 clocks)
    * - S3
      - The output is stalled for more than 2\ :sup:`47` clocks (78 hours).
        Every queued head then looks younger than ``now`` and none is
@@ -160,7 +160,7 @@ Second review
      - Time is kept as 64 bits inside the block and the merger compares
        64-bit time stamps, so the limit is 2\ :sup:`63` clocks (about 580
        years). Records carry the upper 16 bits as a time-stamp extension.
-     - not yet covered
+     - ``merger`` (long-stall and stall-wrap phases, jumps past 2\ :sup:`47` and 2\ :sup:`48` clocks)
    * - S4
      - ``APPLY`` written while an arm is in progress. The arm becomes a
        trigger, the next clock looks idle, and the event opens with the new
@@ -168,4 +168,4 @@ Second review
      - medium
      - Idle also requires that no trigger is on its way to the integrator,
        and a pending ``APPLY`` blocks new arms until the copy is made.
-     - not yet covered
+     - ``top_apply_busy`` (old settings for an arm or trigger under way, copy waits), ``top_apply_edge``, ``trigger`` (``settings`` case)

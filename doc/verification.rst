@@ -293,7 +293,8 @@ random two-state condition, and in Verilator every register starts random.
      - round robin, equal time stamps in channel order
    * - ``top_reset_mid_traffic``
      - team 1, 2; Verilator 1, 2
-     - ``RESET`` while records are queued, then an access in clock 0
+     - ``RESET`` while records are queued, then an access in clock 0, with
+       ``TAIL_WINDOW`` 300 so that ``RIDING`` is set
      - reset, clock 0
    * - ``top_sync``
      - team 1
@@ -322,13 +323,56 @@ random two-state condition, and in Verilator every register starts random.
      - small pulses on the undershoot of large ones, with ``TAIL_WINDOW``
      - R1, ``RIDING``
    * - ``top_overrange_stuck``
-     - team 1
+     - team 1; Verilator 1
      - over-range and missing samples, stuck bits and their W1C clear
      - bad samples, ``CHANNEL_FAULT``, ``STUCK``
    * - ``top_stall``
      - team 1
      - output held off for 25,000 clocks at about 1 Mcps per channel
      - drops, ``AFTER_LOSS``, R9
+   * - ``top_loss_burst``
+     - team 1
+     - ten pulses 20 samples apart fill the eight event slots, so triggers
+       are lost and the next event carries ``AFTER_LOSS``
+     - open events and losses, ``LOST``
+   * - ``top_local_level``
+     - team 1
+     - 1,000 LSB pulses 40 samples into the tail of 8,000 LSB pulses and in
+       their undershoot, the same pulses alone, and ramps whose CFD never
+       crosses
+     - R1
+   * - ``top_sync_mid_run``
+     - team 1
+     - sync armed while stopped with the edge after ``RUN`` is set, then a
+       load while stopped and drained
+     - R2
+   * - ``top_pileup_shapes``
+     - team 1
+     - lone 8,000 LSB pulses, 8,000 + 800 LSB pairs 20 ns apart, and 60 LSB
+       pulses under a threshold of 150 that lead 600 LSB pulses by 9, 12 and
+       15 samples
+     - R8, R11
+   * - ``top_polarity_live``
+     - team 1
+     - polarity inverted and restored by ``APPLY`` under traffic, a channel
+       enabled under traffic
+     - R12, live and dead time
+   * - ``top_slow_tail_rate``
+     - team 1
+     - 1 Mcps per channel of pulses with 5 % slow light decaying in 150 ns,
+       ``BASELINE_STATUS`` read every 1,500 clocks
+     - S1
+   * - ``top_dc_step``
+     - team 1
+     - a 40 LSB DC step on a channel at 1 Mcps with ``EXC_TIME`` 64,
+       ``BASELINE_STATUS`` read every 300 clocks, a second channel without
+       the step
+     - S2
+   * - ``top_apply_busy``
+     - team 1
+     - ``APPLY`` of new ``PRE``, ``CFD_DELAY`` and ``THRESHOLD`` completing
+       1, 3 and 12 samples after an arm started, and on an idle channel
+     - S4, configuration and apply
    * - ``top_registers_netlist``
      - Icarus 1, outside ``make test``
      - the register case on the netlist that Icarus reads
@@ -337,6 +381,52 @@ random two-state condition, and in Verilator every register starts random.
 The Icarus run is left out of ``make test`` because Icarus needs several
 minutes to compile the flat netlist and about as long again to simulate the
 5,000 clocks of the register case.
+
+Checks against the truth
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The design review cases also check their outcome against the stimulus truth
+and the specification's rules, not only against the model. The checker runs
+these checks (``slk_model.review``) when ``case.json`` names one, and prints
+them as lines starting with ``review:``. A failed check counts as a mismatch.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Case
+     - Check
+   * - ``top_local_level``
+     - every 1,000 LSB pulse on a tail or in an undershoot has a record, and
+       its time stamp lies within 0.25 sample (500 ps) of the mean offset of
+       the same pulses alone. The ramps give no record, and ``REJECTED`` reads
+       exactly two per ramp.
+   * - ``top_sync_mid_run``
+     - every record's time stamp fits its pulse on a time base with no load at
+       the running edge and one load at the stopped edge. ``SYNC_MISSED``,
+       ``SYNC_LOADED`` and both ``SNAP_NOW`` reads are exact.
+   * - ``top_gate_edges``
+     - the onsets of both triggers of each pair are printed with the gate, and
+       ``SECOND_TRIGGER`` must follow the gate edge rule. Offsets -1, 0 and +1
+       from both edges must all occur.
+   * - ``top_pileup_shapes``
+     - no lone 8,000 LSB pulse is pile-up flagged, every 8,000 + 800 LSB pair
+       is, and every 600 LSB pulse with a 60 LSB pulse 12 or 15 samples ahead
+       has ``PILEUP``. At 9 samples the flag depends on the noise and is only
+       printed.
+   * - ``top_polarity_live``
+     - ``LIVE`` + ``DEAD`` equals the enabled clocks of each channel, ``DEAD``
+       holds at least the warm-ups, and ``BASELINE_STATUS`` lies within 3 LSB
+       of the lane level or its inverse.
+   * - ``top_slow_tail_rate``, ``top_dc_step``
+     - ``BASELINE_STATUS`` lies within 1.5 LSB of the lane level of the
+       generator, and after the step the baseline reaches the new level within
+       8,000 clocks.
+   * - ``top_apply_busy``
+     - the events whose arm started before the ``APPLY`` completed use the
+       old ``PRE``, are compared field by field, and the copy of their channel
+       comes after the trigger. ``APPLY`` reads are exact around the idle
+       channel's copy.
 
 Measurement runs
 ~~~~~~~~~~~~~~~~
@@ -376,10 +466,8 @@ misses its target fails the run.
 Not covered at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* The ratio corner of R10 (tail = total - 1 near a power of two) is left to
-  the event processor's unit test.
-* A polarity change under traffic (R12) and a DC step on a busy channel (S2)
-  have no top-level case.
+* The ratio corner of R10 (tail = total - 1 at the top of an interval) is left
+  to the event processor's unit test.
 * The 64-bit wrap of ``now`` (R3 beyond the 48-bit wrap) and a stall of
   2\ :sup:`47` clocks (S3) cannot be reached in simulation, because a sync
   load clears bits 63:48.
