@@ -251,8 +251,8 @@ CELL_EQUIV_LIBS := $(filter-out $(foreach macro,$(MACRO_CELLS),%/$(macro).lib),$
 CELL_MODELS := $(wildcard $(ASAP7)/verilog/stdcell/*RVT*.v) $(ASAP7)/verilog/stdcell/empty.v
 GATE_NETLIST := $(BUILD)/synth/slk_top/netlist.v
 GATE_DIR := $(BUILD)/pnr/gate
-GATE_CASE := registers
-GATE_CASE_CLOCKS := 20000
+GATE_CASE := apply_edge
+GATE_CASE_CLOCKS := 30000
 
 # Shell function that writes a step's status word and its time in seconds
 # mark STATUS START FILE
@@ -328,7 +328,8 @@ pnr-gate: synth-slk_top
 # Everything of make pnr; it fails on any unmet check
 pnr: $(addprefix pnr-,$(PNR_UNITS)) pnr-gate
 	@mkdir -p $(BUILD)/pnr
-	@python3 scripts/pnr_summary.py --build $(BUILD) $(addprefix --unit ,$(PNR_UNITS)) --gate --out $(BUILD)/pnr/summary.txt
+	@python3 scripts/pnr_summary.py --build $(BUILD) $(addprefix --unit ,$(PNR_UNITS)) \
+	  --gate-run reset --gate-run top_$(GATE_CASE) --out $(BUILD)/pnr/summary.txt
 
 .PHONY: pnr pnr-gate pnr-gate-reset pnr-gate-top
 

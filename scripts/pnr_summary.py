@@ -13,7 +13,6 @@ TIMING = re.compile(r"^timing (\S+) (setup|hold) ends (\d+) worst (\S+) tns (-?[
 NETS = re.compile(r"^nets (\d+) unrouted (\d+)$")
 CELLS = re.compile(r"^cells (\d+) macros (\d+) area ([\d.]+) core ([\d.]+) utilization ([\d.]+)$")
 STEPS = ("synth", "layout", "equivalence")
-GATE_RUNS = ("reset", "top_registers")
 
 
 class Missing(Exception):
@@ -138,7 +137,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", type=Path, default=Path("build"))
     parser.add_argument("--unit", action="append", default=[])
-    parser.add_argument("--gate", action="store_true", help="include the gate-level runs")
+    parser.add_argument("--gate-run", action="append", default=[], help="a gate-level run to include")
     parser.add_argument("--out", type=Path)
     args = parser.parse_args()
 
@@ -150,16 +149,15 @@ def main():
         failures += unit_failures
     lines = ["Times in ps, areas in um2; timing after routing and extraction"] + format_rows(rows)
 
-    if args.gate:
-        for run in GATE_RUNS:
-            status, seconds = read_status(args.build / "pnr" / "gate", run)
-            lines.append(f"gate-level {run}: {status}" + (f" in {seconds} s" if seconds is not None else ""))
-            if status != "PASS":
-                failures.append(f"gate-level {run}: {status}")
+    for run in args.gate_run:
+        status, seconds = read_status(args.build / "pnr" / "gate", run)
+        lines.append(f"gate-level {run}: {status}" + (f" in {seconds} s" if seconds is not None else ""))
+        if status != "PASS":
+            failures.append(f"gate-level {run}: {status}")
 
     for failure in failures:
         lines.append(f"failed: {failure}")
-    passed = not failures and (rows or args.gate)
+    passed = not failures and (rows or args.gate_run)
     lines.append(f"{'PASS' if passed else 'FAIL'} pnr: {len(rows)} units, {len(failures)} failures")
     text = "\n".join(lines) + "\n"
     if args.out:

@@ -24,3 +24,6 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 45
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# Fixed macro places of a unit where the macro placer's choice does not route
+export MACRO_PLACEMENT_TCL = $(wildcard $(dir $(DESIGN_CONFIG))$(DESIGN_NAME)_macros.tcl)

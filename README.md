@@ -61,6 +61,32 @@ The test command is `make ci`, which runs `lint`, `test` and `elab`. The CI
 script `.ci/run` installs the Python packages in `build/venv` and then calls
 it. Other targets are described in the Makefile and in tools/README.rst.
 
+## Layout and sign-off
+
+`make pnr` runs outside `make ci`. It synthesizes each unit, lays it out with
+the OpenROAD flow scripts from one settings file, `syn/layout/config.mk`, and
+the block constraints, `syn/constraints.sdc`, and then proves the routed
+netlist equal to its RTL. It also runs the synthesized netlist of the whole
+block at gate level, once from an unknown state through reset and once on a
+short top-level case. It fails on any unmet check.
+
+The whole block is too large to lay out here, so the layout is done unit by
+unit. Units with interface ports get a flat harness in `syn/layout/`.
+
+| Unit | Size laid out |
+| --- | --- |
+| `slk_channel` | one channel, 2 delay-line RAMs |
+| `slk_event_processor` | 16 channels, 4 threshold RAMs |
+| `slk_merger` | 16 channels, 4 record RAMs |
+| `slk_timebase` | whole |
+| `slk_registers` | 8 channels, because 16 channels are past 40,000 cells |
+
+A unit passes when every net is routed, the router leaves no DRC violation,
+setup and hold slack are not negative at the slow (WC) and fast (BC) corners
+at the 2.0 ns clock, and the equivalence checker proves the routed netlist.
+The figures are written to `build/pnr/summary.txt`; the tools that run each
+step are listed in [tools/README.rst](tools/README.rst).
+
 ## Measured results
 
 No figure has been measured on the whole block yet.
