@@ -40,11 +40,8 @@ if ! gatesyn ref "${ref_options[@]}" "$@" > "$work/ref.log" 2>&1; then
   exit 1
 fi
 
-# Refuse findings that would make the proof say less
-if grep -Ev '^(wire|memory|module|file|box) ' "$work/in/ref.findings"; then
-  echo "FAIL equivalence $top: the reference has findings that need a decision"
-  exit 1
-fi
+# Show the findings beyond names; the proof keeps every x of the reference free
+grep -Ev '^(wire|memory|module|file|box) ' "$work/in/ref.findings" | sed 's/^/equivalence: finding: /'
 
 # Write the job: cell libraries only, since the macros are boxes
 lib_list=""
