@@ -1106,6 +1106,9 @@ never the live counters.
    * - ``LIVE``, ``DEAD``
      - enabled clocks, split as below
 
+Records are counted in their class one clock after the handshake of their
+second beat, and a drop is counted one clock after the record was refused.
+
 A clock is *enabled* for a channel when ``RUN`` and the channel's ``ENABLE``
 bit are both 1. An enabled clock is *dead* when a new pulse could not start a
 trigger: the channel is in warm-up, an arm is in progress, the sample is in a

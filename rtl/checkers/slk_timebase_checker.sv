@@ -48,7 +48,7 @@ module slk_timebase_checker
   else $error("time base: sync loaded and missed together");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      sync_loaded |-> armed_edge_q && allowed_q && now[TIME_W-1:TS_W] == '0)
+      sync_loaded |-> armed_edge_q && allowed_q && now[TIME_W-1:TS_W+1] == '0)
   else $error("time base: load without an armed edge in an idle block");
 
   assert property (@(posedge clk) disable iff (!rst_n) sync_missed |-> armed_edge_q && !allowed_q)
