@@ -1107,7 +1107,8 @@ never the live counters.
      - enabled clocks, split as below
 
 Records are counted in their class one clock after the handshake of their
-second beat, and a drop is counted one clock after the record was refused.
+second beat, and a drop is counted two clocks after the refused record arrived
+at the merger.
 
 A clock is *enabled* for a channel when ``RUN`` and the channel's ``ENABLE``
 bit are both 1. An enabled clock is *dead* when a new pulse could not start a
