@@ -110,24 +110,6 @@ $(BUILD)/test/$(1)/icarus/sim.vvp: $(MODEL_LIST) $($(1)_FILES) $(call test_sourc
 	  -f $(MODEL_LIST) $(call file_args,$($(1)_FILES)) 2>&1 | tee $$(@D)/build.log
 	@! grep -q -i error $$(@D)/build.log
 
-$(BUILD)/coverage/$(1)/obj/sim: $(call verilator_deps,$(1))
-	@echo "build: $(1) verilator coverage"
-	@rm -rf $$(@D) && mkdir -p $$(@D)
-	@$(VERILATOR_SIM) --coverage-line --top-module $($(1)_TOP) -Mdir $$(@D) -o sim \
-	  $(addprefix -D,$(call test_defines,$(1))) -f $(MODEL_LIST) $(call file_args,$($(1)_FILES)) \
-	  $(call check_sources,$(1)) > $$(@D)/build.log 2>&1 || { tail -40 $$(@D)/build.log; exit 1; }
-
-coverage-$(1): $(BUILD)/coverage/$(1)/obj/sim $($(1)_PRE)
-	@for seed in $($(1)_SEEDS); do \
-	  dir=$(BUILD)/coverage/$(1)/$$$$seed; rm -rf $$$$dir; mkdir -p $$$$dir; status=0; \
-	  echo "run: $(1) coverage seed $$$$seed"; \
-	  $$< +verilator+rand+reset+2 +verilator+seed+$$$$seed +verilator+coverage+file+$$$$dir/coverage.dat \
-	    +seed=$$$$seed $($(1)_ARGS) > $$$$dir/run.log 2>&1 || status=$$$$?; \
-	  $$(call judge,$$$$dir,$(1) coverage seed $$$$seed); \
-	done
-
-.PHONY: coverage-$(1)
-
 $(foreach seed,$($(1)_SEEDS),$(eval $(call seed_rules,$(1),$(seed))))
 
 test-$(1)-team: $(foreach seed,$($(1)_SEEDS),run-$(1)-team-$(seed))
@@ -175,21 +157,8 @@ $(foreach name,$(TESTS),$(eval $(call sim_rules,$(name))))
 test: $(foreach name,$(T),$(foreach sim,$(call test_sims,$(name)),$(foreach seed,$($(name)_SEEDS),run-$(name)-$(sim)-$(seed))))
 	$(call summarize,$(foreach name,$(T),$(foreach sim,$(call test_sims,$(name)),$(foreach seed,$($(name)_SEEDS),$(BUILD)/test/$(name)/$(sim)/$(seed)/result))),test)
 
-# Line and branch coverage of the design over the Verilator runs
-COVERAGE_TESTS := $(foreach name,$(T),$(if $(filter verilator,$($(name)_SIMS)),$(name)))
-
-coverage: $(addprefix coverage-,$(COVERAGE_TESTS))
-	$(call summarize,$(foreach name,$(COVERAGE_TESTS),$(foreach seed,$($(name)_SEEDS),$(BUILD)/coverage/$(name)/$(seed)/result)),coverage runs)
-	@verilator_coverage --write-info $(BUILD)/coverage/coverage.info \
-	  $(foreach name,$(COVERAGE_TESTS),$(foreach seed,$($(name)_SEEDS),$(BUILD)/coverage/$(name)/$(seed)/coverage.dat))
-	@awk -F'[:,]' '/^SF:/ { file = $$2 } \
-	  file ~ /^rtl\// && file !~ /^rtl\/(models|checkers)\// { \
-	    if ($$1 == "DA") { lines[file]++; if ($$3 > 0) hit[file]++ } \
-	    if ($$1 == "BRDA") { branches[file]++; if ($$5 != "-" && $$5 > 0) taken[file]++ } } \
-	  END { for (f in lines) { printf "coverage: %-32s lines %d/%d, branches %d/%d\n", \
-	    f, hit[f], lines[f], taken[f], branches[f]; tl += lines[f]; th += hit[f]; tb += branches[f]; tt += taken[f] } \
-	    printf "coverage: total lines %d/%d, branches %d/%d\n", th, tl, tt, tb; if (tl == 0) exit 1 }' \
-	  $(BUILD)/coverage/coverage.info
+# Line, branch and cover point coverage over Verilator runs of the unit tests and directed cases
+include dv/coverage/coverage.mk
 
 # Formal proofs: fragments add names to FORMAL and set name_SBY
 FORMAL :=
