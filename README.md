@@ -79,7 +79,7 @@ unit. Units with interface ports get a flat harness in `syn/layout/`.
 | `slk_event_processor` | 16 channels, 4 threshold RAMs |
 | `slk_merger` | 16 channels, 4 record RAMs |
 | `slk_timebase` | whole |
-| `slk_registers` | 8 channels, because 16 channels are past 40,000 cells |
+| `slk_registers` | 8 channels (40,100 cells), because 16 channels are 79,000 cells |
 
 A unit passes when every net is routed, the router leaves no DRC violation,
 setup and hold slack are not negative at the slow (WC) and fast (BC) corners
