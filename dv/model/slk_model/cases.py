@@ -446,15 +446,22 @@ def case_reset_mid_traffic(seed):
     riding = spec.default_config()
     riding["tail_window"] = 300
     case.configure_all(channels, riding)
-    case.start(channels)
+    case.start(channels + (4,))
     case.cmds.ready(100)
     for ch in channels:
         case.stim.poisson(ch, 3500, length - 2500, RATE_PER_SAMPLE, (200, 8000))
+
+    # Channel 4: a pile-up pair, then a lone pulse 100 samples later whose gate starts after
+    # the pair's mark, so that only marks inside the gate may flag it
+    for index in range(8):
+        time = 3500.0 + 1400 * index + 0.3 * index
+        case.stim.pair(4, time, 6000, 1500, 20.0)
+        case.stim.pulse(4, time + 100.0, 2000, gen.GAMMA)
     case.cmds.at(15000).reset(10)
     # First clock after reset: an access and sample 0 at once
     case.cmds.read(spec.REG_ID, spec.ID_VALUE)
     case.cmds.read(spec.REG_CONTROL, 0)
-    case.start(channels)
+    case.start(channels + (4,))
     case.finish(channels, length - 1500)
     return case
 

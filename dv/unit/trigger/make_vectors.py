@@ -148,7 +148,8 @@ def case_settings(seed):
         trace.pulse(700 + 150 * index + 0.25, 2000 if index % 2 else 200)
     first = spec.default_config()
     second = dict(first)
-    second.update(threshold=400, rise=3, cfd_delay=4, cfd_fraction=128)
+    second.update(threshold=400, rise=3, cfd_delay=4, cfd_fraction=128, min_width=3, holdoff=40, pre=12,
+                  short=30, long=120)
     # Changes fall midway between pulses, where no arm or hold-off is running
     changes = [(1525, False, second), (2575, True, second), (3475, False, first), (4525, True, first)]
     return first, trace.samples(), changes

@@ -241,6 +241,18 @@ module tb_slk_trigger;
     return case_errors == 0;
   endfunction
 
+  // Setting in force for an arm starting at a sample: the cfg line or the latest marked change
+  function automatic longint setting_at(input longint sample, input int field);
+    longint value;
+    value = longint'(config_word[field]);
+    foreach (change_sample[index]) begin
+      if (change_marked[index] && change_sample[index] <= sample) begin
+        value = longint'(change_word[9*index+field]);
+      end
+    end
+    return value;
+  endfunction
+
   // Find the decision sample, which a trigger line gives through k = m - 1
   function automatic longint decision_of(input int index);
     longint crossing;
@@ -249,7 +261,7 @@ module tb_slk_trigger;
       return expect_end[index];
     end
     crossing  = expect_end[index] + 1;
-    width_end = expect_onset[index] + longint'(min_width) - 1;
+    width_end = expect_onset[index] + setting_at(expect_onset[index], 4) - 1;
     return crossing > width_end ? crossing : width_end;
   endfunction
 
@@ -259,14 +271,19 @@ module tb_slk_trigger;
     longint gate_end;
     longint busy_end;
     longint span;
+    longint arm_holdoff;
+    longint arm_pre;
     sample_count = longint'(stimulus.size());
     expect_armed = new[stimulus.size()];
     expect_start = new[stimulus.size()];
     expect_holdoff = new[stimulus.size()];
     expect_busy = new[stimulus.size()];
-    span = short_len > long_len ? longint'(short_len) : longint'(long_len);
     foreach (expect_kind[index]) begin
       decision = decision_of(index);
+      arm_holdoff = setting_at(expect_onset[index], 5);
+      arm_pre = setting_at(expect_onset[index], 6);
+      span = setting_at(expect_onset[index], 7);
+      if (setting_at(expect_onset[index], 8) > span) span = setting_at(expect_onset[index], 8);
       if (expect_onset[index] < sample_count) begin
         expect_start[expect_onset[index]] = 1'b1;
       end
@@ -275,14 +292,14 @@ module tb_slk_trigger;
         expect_busy[t]  = 1'b1;
       end
       if (expect_kind[index] == "T") begin
-        gate_end = expect_end[index] - longint'(pre) + span - 1;
-        busy_end = decision + longint'(holdoff);
+        gate_end = expect_end[index] - arm_pre + span - 1;
+        busy_end = decision + arm_holdoff;
         if (gate_end > busy_end) begin
           busy_end = gate_end;
         end
         for (longint t = decision + 1; t <= busy_end && t < sample_count; t++) begin
           expect_busy[t] = 1'b1;
-          if (t <= decision + longint'(holdoff)) begin
+          if (t <= decision + arm_holdoff) begin
             expect_holdoff[t] = 1'b1;
           end
         end
