@@ -294,8 +294,10 @@ random two-state condition, and in Verilator every register starts random.
    * - ``top_reset_mid_traffic``
      - team 1, 2; Verilator 1, 2
      - ``RESET`` while records are queued, then an access in clock 0, with
-       ``TAIL_WINDOW`` 300 so that ``RIDING`` is set
-     - reset, clock 0
+       ``TAIL_WINDOW`` 300 so that ``RIDING`` is set. Channel 4 has pile-up
+       pairs, each followed 100 samples later by a lone pulse whose gate
+       starts after the pair's mark.
+     - reset, clock 0, marks matched by onset
    * - ``top_sync``
      - team 1
      - sync load while stopped, a missed sync while running, a load just
@@ -323,7 +325,7 @@ random two-state condition, and in Verilator every register starts random.
      - small pulses on the undershoot of large ones, with ``TAIL_WINDOW``
      - R1, ``RIDING``
    * - ``top_overrange_stuck``
-     - team 1; Verilator 1
+     - team 1
      - over-range and missing samples, stuck bits and their W1C clear
      - bad samples, ``CHANNEL_FAULT``, ``STUCK``
    * - ``top_stall``
@@ -377,6 +379,15 @@ random two-state condition, and in Verilator every register starts random.
      - Icarus 1, outside ``make test``
      - the register case on the netlist that Icarus reads
      - portability of the design and testbench
+
+The mutant runs also use ``make test-top_overrange_stuck-verilator``, which
+builds and runs this case on Verilator outside ``make test``.
+
+``make test`` with ``-j2`` took 12 minutes 39 seconds of wall time and 18
+minutes of processor time on a shared machine under heavy load. Most of it is
+the three Verilator builds of the whole block and the model checks, while no
+single top-level run takes more than about 20 seconds. The Verilator run of
+``top_overrange_stuck`` was taken out of ``make test`` for this reason.
 
 The Icarus run is left out of ``make test`` because Icarus needs several
 minutes to compile the flat netlist and about as long again to simulate the

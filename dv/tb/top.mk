@@ -20,7 +20,7 @@ TOP_DIRECTED := \
 	tables_under_traffic:1:team:140000 \
 	gate_edges:1:team:100000 \
 	undershoot:1:team:100000 \
-	overrange_stuck:1:team,verilator:180000 \
+	overrange_stuck:1:team:180000 \
 	stall:1:team:160000 \
 	loss_burst:1:team:60000 \
 	local_level:1:team:60000 \
