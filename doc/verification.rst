@@ -384,10 +384,13 @@ The mutant runs also use ``make test-top_overrange_stuck-verilator``, which
 builds and runs this case on Verilator outside ``make test``.
 
 ``make test`` with ``-j2`` took 12 minutes 39 seconds of wall time and 18
-minutes of processor time on a shared machine under heavy load. Most of it is
-the three Verilator builds of the whole block and the model checks, while no
-single top-level run takes more than about 20 seconds. The Verilator run of
-``top_overrange_stuck`` was taken out of ``make test`` for this reason.
+minutes of processor time on a shared machine under heavy load, with a third
+Verilator build for ``top_overrange_stuck``. Most of it is the Verilator
+builds of the whole block and the model checks, while no single top-level
+run takes more than about 20 seconds. Without that build, which was taken out
+of ``make test`` for this reason, the 57 runs took 6 minutes of wall time and
+17 minutes of processor time. The Verilator builds and the model checks use
+more than two threads, so on a machine with only two cores expect more.
 
 The Icarus run is left out of ``make test`` because Icarus needs several
 minutes to compile the flat netlist and about as long again to simulate the
