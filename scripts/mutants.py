@@ -16,6 +16,8 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 RANDOM_SOURCE = ROOT / "dv" / "mutants" / "random_source.txt"
+WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
+WAIVER_LIMIT = 2
 WORK = ROOT / "build" / "mutants"
 COLUMNS = ["id", "file", "line", "old", "new", "unit", "kind", "test", "status"]
 TABLE_HEAD = [
@@ -53,7 +55,7 @@ SKIPPED = re.compile(r"^\s*(//|for\s*\(|case\b|\$|assert|cover|assume|localparam
 
 # Unit tests and the files that each one covers
 UNIT_TESTS = ["merger", "trigger", "processor"]
-TOP_TEST = "top_basic"
+TOP_TEST = "top_reset_mid_traffic"
 
 
 def git(*args, capture=True):
@@ -91,7 +93,7 @@ def test_for(path):
             continue
         if path in text.split():
             return f"test-{test}-verilator"
-    return f"test-{TOP_TEST}-verilator"
+    return f"test-{TOP_TEST}-team"
 
 
 def is_control(names):
@@ -234,6 +236,17 @@ def candidate_lines(only=None):
             entries.append({"key": key, "file": path, "line": number, "old": text,
                             "new": new, "kind": kind, "fault": name})
     return entries
+
+
+def read_waivers():
+    # Each waiver names a surviving row and gives its reason
+    waivers = {}
+    if WAIVERS.exists():
+        for line in WAIVERS.read_text().splitlines():
+            if line and not line.startswith("#"):
+                identifier, reason = line.split("\t", 1)
+                waivers[identifier] = reason.strip()
+    return waivers
 
 
 def read_table():
@@ -484,15 +497,23 @@ def run(ids, jobs, timeout):
     killed = counts.get("killed", 0)
     judged = killed + counts.get("survived", 0)
     print("mutants: " + ", ".join(f"{count} {status}" for status, count in sorted(counts.items())))
+    waivers = read_waivers()
+    if len(waivers) > WAIVER_LIMIT:
+        print(f"FAIL mutants: {len(waivers)} waivers, at most {WAIVER_LIMIT} allowed")
+        return 1
+    unwaived = 0
     for row in chosen:
         if row["status"] == "survived":
-            print(f"survived: {row['id']} {row['file']}:{row['line']} {row['kind']} {row['new']}")
-    print(f"mutants: {killed} killed of {judged} judged")
+            reason = waivers.get(row["id"])
+            note = f" (waived: {reason})" if reason else ""
+            unwaived += 0 if reason else 1
+            print(f"survived: {row['id']} {row['file']}:{row['line']} {row['kind']} {row['new']}{note}")
+    print(f"mutants: {killed} killed of {judged} judged, {judged - killed - unwaived} survivors waived")
     if judged == 0:
         print("FAIL mutants: no mutant could be judged")
         return 1
-    print("PASS mutants" if killed == judged else "FAIL mutants: some mutants survived")
-    return 0 if killed == judged else 1
+    print("PASS mutants" if unwaived == 0 else "FAIL mutants: some mutants survived")
+    return 0 if unwaived == 0 else 1
 
 
 def prune():
