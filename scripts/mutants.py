@@ -383,13 +383,20 @@ def run_make(folder, target, timeout, log):
 def judge(folder, target, code, log):
     if code == "timeout":
         return "timeout"
-    name = target[len("test-"):-len("-verilator")]
-    if not (folder / "build" / "test" / name / "verilator" / "obj" / "sim").exists():
+    name, simulator = target[len("test-"):].rsplit("-", 1)
+    runs = folder / "build" / "test" / name / simulator
+    if simulator == "verilator":
+        built = (runs / "obj" / "sim").exists()
+    else:
+        # The testbench prints its own lines only once the simulator has built it
+        built = any(re.search(r"^(\[tb\]|PASS|FAIL)", path.read_text(errors="replace"), re.M)
+                    for path in runs.glob("*/run.log"))
+    if not built:
         return "build error"
     if code == 0:
         return "survived"
     text = Path(log).read_text(errors="replace")
-    if re.search(rf"^FAIL {re.escape(name)} verilator seed", text, re.M):
+    if re.search(rf"^FAIL {re.escape(name)} {simulator} seed", text, re.M):
         return "killed"
     return "error"
 
