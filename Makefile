@@ -39,7 +39,17 @@ T ?= $(TESTS)
 
 .PHONY: ci lint elab test coverage formal synth pnr mutants clean versions
 
-ci: lint test elab
+# Everything CI runs, each step with the machine's cores
+JOBS ?= $(shell nproc)
+
+ci:
+	$(MAKE) lint
+	$(MAKE) -j$(JOBS) test
+	$(MAKE) -j$(JOBS) measure
+	$(MAKE) elab
+	$(MAKE) -j$(JOBS) coverage
+	$(MAKE) formal
+	$(MAKE) mutants MUTANT_JOBS=$(JOBS)
 
 # Lint every shipped build
 lint:
