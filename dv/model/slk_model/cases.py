@@ -180,6 +180,7 @@ def case_basic(seed):
     rng = np.random.default_rng(seed)
     case.cmds.at(4).write(spec.REG_ENABLE, sum(1 << ch for ch in channels))
     case.cmds.write(spec.REG_CONTROL, 1)
+    case.cmds.ready(50)
     isolated_train(case, channels, 3000, 21000, 1500, (200, 8000), rng)
     # Classes stay invalid until the table is loaded and swapped
     case.cmds.at(9000)
@@ -412,6 +413,9 @@ def case_tables_under_traffic(seed):
     case.start(channels)
     for ch in channels:
         case.stim.poisson(ch, 3500, length - 2500, RATE_PER_SAMPLE, (100, 8000))
+
+    # Vary the back-pressure, slow enough to stall but fast enough that no queue fills
+    case.cmds.ready(30)
     case.cmds.at(5000)
     case.load_thresholds(channels, variant=3)
     case.swap()
@@ -420,6 +424,7 @@ def case_tables_under_traffic(seed):
     case.swap()
     case.swap()
     case.swap()
+    case.cmds.at(36000).ready(70)
     case.finish(channels, length - 1500)
     return case
 
@@ -457,11 +462,15 @@ def case_reset_mid_traffic(seed):
         time = 3500.0 + 1400 * index + 0.3 * index
         case.stim.pair(4, time, 6000, 1500, 20.0)
         case.stim.pulse(4, time + 100.0, 2000, gen.GAMMA)
+    # Hold the output off so that records wait and tvalid is high when the reset comes
+    case.cmds.at(14000).ready(0)
     case.cmds.at(15000).reset(10)
     # First clock after reset: an access and sample 0 at once
     case.cmds.read(spec.REG_ID, spec.ID_VALUE)
     case.cmds.read(spec.REG_CONTROL, 0)
+    case.cmds.ready(100)
     case.start(channels + (4,))
+    case.meta["reset_while_waiting"] = True
     case.finish(channels, length - 1500)
     return case
 

@@ -2,6 +2,7 @@
 
 import argparse
 import bisect
+import json
 import os
 import sys
 
@@ -96,8 +97,15 @@ class Checker:
     # Records
     def check_records(self, segment, rtl):
         report = self.report
-        stalled = any(percent == 0 for _clock, percent in segment.readies)
         reset_at = None if segment.final else segment.length
+
+        # A stall still in force at a reset only holds records that the reset discards, so it
+        # allows no drops. Records released from 200 clocks before it on are optional.
+        held_from = None
+        if reset_at is not None and segment.readies and segment.readies[-1][1] == 0:
+            held_from = segment.readies[-1][0]
+        stalled = any(percent == 0 for clock, percent in segment.readies if clock != held_from)
+        cutoff = reset_at if held_from is None else min(reset_at, held_from)
         expected = segment.records
         by_key = {}
         for record in expected:
@@ -107,7 +115,7 @@ class Checker:
                 if record["ts_clock"] + spec.L_REL >= reset_at:
                     required = False
                     record["forbidden"] = True
-                elif record["ts_clock"] + spec.L_REL + 200 >= reset_at:
+                elif record["ts_clock"] + spec.L_REL + 200 >= cutoff:
                     required = False
             if record["optional"] or record["lost_uncertain"] or record.get("class_unknown"):
                 required = False
@@ -174,10 +182,36 @@ class Checker:
             report.error(f"{describe(record)} (onset {record['onset']}): expected record did not appear")
         if stalled:
             self.check_drops(segment, rtl, expected, matched, missing_by_channel)
+        if held_from is not None:
+            self.check_held_at_reset(segment, rtl, expected, matched, held_from)
         optional = sum(1 for record in expected if not record["required"])
         report.info(f"segment {segment.index}: {compared} records compared field by field, "
                     f"{optional} optional in the model (uncertain timing or before a reset), "
                     f"{loose} checked by invariants only")
+
+    def check_held_at_reset(self, segment, rtl, expected, matched, held_from):
+        """Records held by a stall at a reset: none leaves, and some were waiting.
+
+        The lanes replay the same stimulus after a reset, so a held record that came out again
+        would repeat a later record's key or leave before its age reached L_REL, which the
+        record checks of the next segment report.
+        """
+        report = self.report
+        reset_at = segment.length
+        late = [record for record in rtl if record["out"] >= held_from]
+        for record in late:
+            report.error(f"{describe(record)}: second beat in clock {record['out']} while tready was held "
+                         f"low from clock {held_from}")
+        held = [record for record in expected if (record["channel"], record["ts"]) not in matched
+                and not record.get("forbidden") and record["ts_clock"] + spec.L_REL < reset_at]
+        report.info(f"segment {segment.index}: {len(held)} records eligible but held by the stall at the "
+                    f"reset in clock {reset_at}")
+        meta = {}
+        if os.path.exists(self.path("case.json")):
+            with open(self.path("case.json")) as handle:
+                meta = json.load(handle)
+        if meta.get("reset_while_waiting") and not held:
+            report.error(f"segment {segment.index}: no record was waiting when the reset came")
 
     def check_drops(self, segment, rtl, expected, matched, missing_by_channel):
         """Drops under a stall: subsequence, AFTER_LOSS on the next record and a full queue."""
