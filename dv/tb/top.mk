@@ -29,7 +29,8 @@ TOP_DIRECTED := \
 	polarity_live:1:team:60000 \
 	slow_tail_rate:1:team:80000 \
 	dc_step:1:team:80000 \
-	apply_busy:1:team:40000
+	apply_busy:1:team:40000 \
+	short_gate_marks:1:team:40000
 
 # Measurement cases in make measure, on the team simulator. The stall case of
 # make test is measured as well.

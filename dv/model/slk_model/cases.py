@@ -1031,6 +1031,36 @@ def case_apply_busy(seed):
     return case
 
 
+def case_short_gate_marks(seed):
+    length = 30000
+    case = Case("short_gate_marks", length, seed)
+    rng = np.random.default_rng(seed)
+    # PRE beyond LONG puts the gate wholly before the trigger, so the mark of the
+    # trigger's own pulse arrives before the event opens yet lies after the gate end
+    short_gate = spec.default_config()
+    short_gate["threshold"] = 150
+    short_gate["pre"] = 32
+    short_gate["short"] = 8
+    short_gate["tail"] = 4
+    short_gate["long"] = 16
+    channels = (0, 1, 2, 3)
+    for ch in channels:
+        case.configure(ch, short_gate)
+    case.apply(0xF)
+    case.start(channels)
+    separations = (9, 12, 15, 20)
+    for index in range(10):
+        time = 3500.0 + 2500 * index
+        for ch in channels:
+            separation = separations[(index + ch) % len(separations)]
+            small = time + 40 * ch + rng.uniform()
+            case.stim.pulse(ch, small, 60, gen.GAMMA, pair=2000 + 10 * index + ch)
+            case.stim.pulse(ch, small + separation, log_uniform(rng, 600, 4000), gen.GAMMA,
+                            pair=2000 + 10 * index + ch)
+    case.finish(channels, length - 1500)
+    return case
+
+
 CASES = {
     "basic": case_basic, "rate": case_rate, "stall": case_stall,
     "pileup_pairs": case_pileup_pairs, "pileup_single": case_pileup_single,
@@ -1043,7 +1073,7 @@ CASES = {
     "local_level": case_local_level, "sync_mid_run": case_sync_mid_run,
     "pileup_shapes": case_pileup_shapes, "polarity_live": case_polarity_live,
     "slow_tail_rate": case_slow_tail_rate, "dc_step": case_dc_step, "apply_busy": case_apply_busy,
-    "snapshot_clear": case_snapshot_clear,
+    "snapshot_clear": case_snapshot_clear, "short_gate_marks": case_short_gate_marks,
     "registers": case_registers,
 }
 MEASUREMENT_CASES = ("pileup_pairs", "pileup_single", "timing", "class_agreement")
