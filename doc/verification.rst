@@ -254,6 +254,17 @@ order by time stamp, fraction and channel), the earliest clock a record may
 leave, every logged read including the counter snapshots, and the
 conservation of triggers against classes, losses and drops.
 
+Random back-pressure alone keeps the check exact, because the cases that use
+it keep every queue well below its 8 records. A ``READY`` 0 stall lets
+records be dropped, and the checker then accepts a missing record only when
+8 earlier records of its channel were still waiting, and checks
+``AFTER_LOSS`` against the drops. A ``READY`` 0 that is still in force at a
+``RESET`` allows no drops. Records released within 200 clocks of its start
+are optional, no second beat may complete after it, and a case can require
+that records were waiting when the reset came. The lanes replay the same
+stimulus after the reset, so a held record that came out again would leave
+before its age reached ``L_REL`` or repeat a key, and both are reported.
+
 Tests
 -----
 
@@ -261,6 +272,11 @@ Tests
 state of the design and the ready pattern of the sink, and the case files
 are the same for every seed. In the team simulator the design starts in a
 random two-state condition, and in Verilator every register starts random.
+Three cases run with random back-pressure: ``basic`` and
+``tables_under_traffic`` with a ready chance between 1 and 99 % and the
+sink's long stalls, and ``reset_mid_traffic`` with the output held off up to
+the reset. The long runs that measure the figures of merit are kept in
+``make measure``.
 
 .. list-table::
    :header-rows: 1
@@ -285,7 +301,7 @@ random two-state condition, and in Verilator every register starts random.
    * - ``top_basic``
      - team 1, 2
      - isolated pulses on four channels, classes ``INVALID`` before the first
-       swap and classified after it
+       swap and classified after it, with ``READY`` 50 and long stalls
      - record format, class, time order
    * - ``top_same_clock``
      - team 1
@@ -293,10 +309,11 @@ random two-state condition, and in Verilator every register starts random.
      - round robin, equal time stamps in channel order
    * - ``top_reset_mid_traffic``
      - team 1, 2; Verilator 1, 2
-     - ``RESET`` while records are queued, then an access in clock 0, with
-       ``TAIL_WINDOW`` 300 so that ``RIDING`` is set. Channel 4 has pile-up
-       pairs, each followed 100 samples later by a lone pulse whose gate
-       starts after the pair's mark.
+     - ``RESET`` while records are queued behind ``READY`` 0 held for
+       1,000 clocks, so that ``tvalid`` is high when ``rst_n`` falls, then
+       an access in clock 0, with ``TAIL_WINDOW`` 300 so that ``RIDING`` is
+       set. Channel 4 has pile-up pairs, each followed 100 samples later by
+       a lone pulse whose gate starts after the pair's mark.
      - reset, clock 0, marks matched by onset
    * - ``top_sync``
      - team 1
@@ -313,7 +330,8 @@ random two-state condition, and in Verilator every register starts random.
      - R5, conservation
    * - ``top_tables_under_traffic``
      - team 1
-     - threshold reloads and back-to-back ``SWAP`` under traffic
+     - threshold reloads and back-to-back ``SWAP`` under traffic, with
+       ``READY`` 30 and then 70 and long stalls
      - ``BANK`` bit, swap timing
    * - ``top_gate_edges``
      - team 1
@@ -485,8 +503,6 @@ Not covered at the top level
 * The 64-bit wrap of ``now`` (R3 beyond the 48-bit wrap) and a stall of
   2\ :sup:`47` clocks (S3) cannot be reached in simulation, because a sync
   load clears bits 63:48.
-* Only the ``rate`` case uses a ready chance between 1 and 99 %, so random
-  back-pressure and long stalls are exercised by ``make measure`` only.
 
 Cover points
 ------------
@@ -520,3 +536,34 @@ and Verilator run (lines starting with ``[tb] cover``).
      - a record's first beat in the clock after the previous record's last
    * - ``cover_reset_while_valid``
      - ``rst_n`` falls while a beat is offered
+
+Coverage
+--------
+
+``make coverage`` runs every unit test that runs on Verilator and every
+directed case of ``make test`` with its seeds in Verilator with line and
+cover point counting, and fails when a run fails, when line or branch
+coverage of the design is below 90 %, or when a cover point above was never
+reached. ``dv/coverage/README.rst`` describes what is counted and how
+exclusions are written.
+
+.. code-block:: sh
+
+   make -j4 coverage
+
+The run after the back-pressure changes gave these figures over 37 runs, all
+of which passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Result
+   * - lines
+     - 2,643 of 2,643 (100 %), 23 excluded
+   * - branches
+     - 1,536 of 1,545 (99.4 %)
+   * - cover points
+     - all 13 reached, the fewest being ``cover_reset_while_valid`` (2,
+       one from each seed of ``reset_mid_traffic``) and
+       ``cover_partial_strobe`` (25)
