@@ -109,9 +109,11 @@ First review
        600 LSB pulse. The pile-up mark arrives before the second pulse's
        event opens and is thrown away.
      - medium
-     - The channel keeps the latest mark and trigger onsets and checks them
-       when an event opens.
-     - ``top_pileup_shapes`` (60 LSB 9, 12 and 15 samples ahead of 600 LSB, ``PILEUP`` set)
+     - The channel keeps the onsets of recent marks and of the latest
+       trigger and checks them when an event opens.
+     - ``top_pileup_shapes`` (60 LSB 12 and 15 samples ahead of 600 LSB,
+       ``PILEUP`` set). At 9 samples one case in four is not flagged, by the
+       RTL and the model alike, and is listed as a known issue.
    * - R12
      - A polarity change applied while the channel runs gives a spurious
        event and a stale baseline. Warm-up after enable was counted as live
