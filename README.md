@@ -57,41 +57,103 @@ The specification of everything seen at the ports and registers is in
 
 ## Building and testing
 
-The test command is `make ci`, which runs `lint`, `test` and `elab`. The CI
-script `.ci/run` installs the Python packages in `build/venv` and then calls
-it. Other targets are described in the Makefile and in tools/README.rst.
+The test command is `make ci`. The CI script `.ci/run` installs NumPy and
+SciPy in `build/venv` and then calls it. `make ci` runs these targets in turn:
 
-## Layout and sign-off
-
-`make pnr` runs outside `make ci`. It synthesizes each unit, lays it out with
-the OpenROAD flow scripts from one settings file, `syn/layout/config.mk`, and
-the block constraints, `syn/constraints.sdc`, and then proves the routed
-netlist equal to its RTL. It also runs the synthesized netlist of the whole
-block at gate level, once from an unknown state through reset and once on a
-short top-level case. It fails on any unmet check.
-
-The whole block is too large to lay out here, so the layout is done unit by
-unit. Units with interface ports get a flat harness in `syn/layout/`.
-
-| Unit | Size laid out |
+| Target | What it does |
 | --- | --- |
-| `slk_channel` | one channel, 2 delay-line RAMs |
-| `slk_event_processor` | 16 channels, 4 threshold RAMs |
-| `slk_merger` | 16 channels, 4 record RAMs |
-| `slk_timebase` | whole |
-| `slk_registers` | 8 channels (40,100 cells), because 16 channels are 79,000 cells |
+| `lint` | Verilator `-Wall` and slang on the whole design with its checkers |
+| `test` | unit tests and directed top-level tests on fixed seeds, each record compared with the Python model |
+| `measure` | the long top-level cases, printing each target figure against its requirement |
+| `elab` | the synthesis tool reads the whole design and refuses latches, loops, undriven and multiply driven nets |
+| `coverage` | line, branch and cover-point coverage in Verilator, with a 90 % floor |
+| `formal` | SymbiYosys proofs of the merger's order and conservation |
+| `mutants` | the deliberate faults of `dv/mutants/mutants.tsv`, each in a copy of the tree |
 
-A unit passes when every net is routed, the router leaves no DRC violation,
-setup and hold slack are not negative at the slow (WC) and fast (BC) corners
-at the 2.0 ns clock, and the equivalence checker proves the routed netlist.
-The figures are written to `build/pnr/summary.txt`; the tools that run each
-step are listed in [tools/README.rst](tools/README.rst).
+`make synth` and `make pnr` run outside CI. The test plan is in
+[doc/verification.rst](doc/verification.rst), the design in
+[doc/design.rst](doc/design.rst) and the review of the plan in
+[doc/design_review.rst](doc/design_review.rst). Which tool runs each step is
+listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
-No figure has been measured on the whole block yet.
+Each figure names the make target that measured it. The targets are the
+requirements' figures.
+
+| Figure | Result | Target | Make target |
+| --- | --- | --- | --- |
+| Events lost, 16 channels at 1 Mcps Poisson, TREADY 50 % | 0 lost, 0 dropped | 0 | `make measure` (rate) |
+| Events lost with the output stalled | 598 missing, 598 counted in `DROPPED` | every loss counted | `make measure` (stall) |
+| Live time against the model | 0 clocks per gate at worst | 1 clock per gate | `make measure` (rate) |
+| Integrals, ratio, class against the fixed-point model | 0 mismatches in every case | bit-exact | `make test`, `make measure` |
+| Class agreement with the double-precision model | 99.83 % of 1,809 events | at least 99.5 % | `make measure` (class_agreement) |
+| Pile-up pairs flagged, 20 ns and more, up to 10:1 | 100.00 % of 874 pairs | at least 95 % | `make measure` (pileup_pairs) |
+| Single pulses falsely flagged, 4 LSB rms noise | 0.000 % of 1,063 | at most 0.5 % | `make measure` (pileup_single) |
+| Time-stamp rms error, 500 LSB and more, table loaded | 20.7 ps over 964 pulses | at most 120 ps | `make measure` (timing) |
+| Time-stamp rms error, identity table (for reference) | 137.8 ps | | `make measure` (timing) |
+| Line and branch coverage of the RTL | 100.0 % lines, 99.4 % branches | 90 % | `make coverage` |
+| Merger sustained rate, TREADY high, all queues full | 3.0 clocks per record | 4 | `make test T=merger` |
+
+Synthesis of the full block (`make synth`, ASAP7 RVT, slow corner, 2.0 ns):
+401,818 cells, 105,904 of them registers, 74,162 um2 of cells, 36
+`fakeram7_256x32` and 4 `fakeregfile_128x64` macros. The synthesis tool's
+estimate after repair meets the clock with 13 ps to spare. Its report on ideal
+clocks before buffering and sizing still shows four paths short by up to
+147 ps (see known issues).
+
+Layout (`make pnr`) is done unit by unit from one settings file and one SDC,
+because the full block is far past 40,000 cells. The register block is laid
+out at 8 channels. After routing, at the slow (WC) and fast (BC) corners:
+
+| Unit | Cells | Macros | WC setup | WC hold | BC setup | BC hold | DRC | Equivalence |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `slk_channel` | 22,459 | 2 | 231.5 ps | 46.5 ps | 754.7 ps | 6.0 ps | 0 | proved |
+| `slk_event_processor` | 10,885 | 4 | 308.6 ps | 52.4 ps | 562.0 ps | 23.2 ps | 0 | proved |
+| `slk_merger` | 26,285 | 4 | 49.6 ps | 53.4 ps | 647.5 ps | 20.3 ps | 0 | proved |
+| `slk_timebase` | 666 | 0 | 194.4 ps | 34.6 ps | 813.8 ps | 30.0 ps | 0 | proved |
+| `slk_registers` (8 channels) | 47,090 | 0 | 47.1 ps | 62.8 ps | 480.4 ps | 26.8 ps | 0 | proved |
+
+The synthesized netlist of the whole block, started from unknown values,
+leaves reset with every control output known, and it passes the `apply_edge`
+top-level test (`make pnr`).
 
 ## Known issues
 
-- Icarus cannot read interface ports, which the design uses between units,
-  so no test runs the RTL in Icarus yet.
+- Icarus cannot read interface ports, which the design uses between units.
+  Icarus therefore runs the top-level `registers` case on a Verilog netlist
+  that Yosys writes from the RTL (`make test-top_registers_netlist-icarus`).
+  That run takes about six minutes, so it is not part of `make test`, and CI
+  runs no test in Icarus.
+- Synthesis meets the clock only by the synthesis tool's estimate after
+  repair (13 ps to spare). Its report on ideal clocks before buffering and
+  sizing shows four paths short after two rounds of pipelining: the ratio
+  multiply (147 ps), the CFD product behind the applied select (131 ps), the
+  gate-sum product (118 ps) and the merger's minimum tree (56 ps). The unit
+  layouts meet setup and hold at both corners.
+- The full block is laid out only unit by unit, and the register block at
+  8 channels (40,122 cells, just above the 40,000-cell limit for a whole
+  unit). The merger's four RAM macros are placed by a script, because the
+  macro placer's own choice did not route.
+- The unbounded proof of the merger's order and conservation runs at four
+  channels with queues of four records and a 6-bit time base. The proof of
+  per-channel order and `AFTER_LOSS` is bounded at 16 clocks.
+- A 60 LSB pulse 9 samples ahead of a 600 LSB pulse is left unflagged in one
+  case in four. The model does the same, so this is a limit of the pile-up
+  rule, not an RTL fault. At 12 and 15 samples every case is flagged.
+- The checker compares some timing-dependent outcomes by invariants or within
+  a window of clocks, not exactly: an `APPLY` copy that waits behind held
+  events, the clock of a loss to a full event queue, and the side of a `SWAP`
+  on which an event falls.
+- A disabled channel keeps running its pile-up detector with a noise
+  estimate of 0 and makes marks, which reach no record.
+- Two mutants (m004, m034) are waived as equivalent by reasoning written in
+  `dv/mutants/waivers.tsv`, not by an equivalence tool.
+- Verilator did not fire a concurrent assertion placed inside a generate loop
+  in a bound checker. The event processor's checker was rewritten without
+  such loops. Other checkers were not reviewed for the same blind spot.
+- Verilator gives no expression coverage and no line points on continuous
+  assignments, so the coverage figure does not cover them.
+- The equivalence checker finds unknown values in the reference of three
+  units (a constant in the channel and the merger, an out-of-range index in
+  the registers). The proofs pass with those values left free.
