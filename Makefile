@@ -44,7 +44,7 @@ JOBS ?= $(shell nproc)
 
 ci:
 	$(MAKE) lint
-	$(MAKE) -j$(JOBS) test
+	$(MAKE) -j$(JOBS) test test-top_registers_netlist-icarus
 	$(MAKE) -j$(JOBS) measure
 	$(MAKE) elab
 	$(MAKE) -j$(JOBS) coverage

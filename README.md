@@ -63,7 +63,7 @@ SciPy in `build/venv` and then calls it. `make ci` runs these targets in turn:
 | Target | What it does |
 | --- | --- |
 | `lint` | Verilator `-Wall` and slang on the whole design with its checkers |
-| `test` | unit tests and directed top-level tests on fixed seeds, each record compared with the Python model |
+| `test` | unit tests and directed top-level tests on fixed seeds, each record compared with the Python model; CI adds the Icarus run of the `registers` case |
 | `measure` | the long top-level cases, printing each target figure against its requirement |
 | `elab` | the synthesis tool reads the whole design and refuses latches, loops, undriven and multiply driven nets |
 | `coverage` | line, branch and cover-point coverage in Verilator, with a 90 % floor |
@@ -121,10 +121,11 @@ top-level test (`make pnr`).
 ## Known issues
 
 - Icarus cannot read interface ports, which the design uses between units.
-  Icarus therefore runs the top-level `registers` case on a Verilog netlist
-  that Yosys writes from the RTL (`make test-top_registers_netlist-icarus`).
-  That run takes about six minutes, so it is not part of `make test`, and CI
-  runs no test in Icarus.
+  Icarus therefore runs only the top-level `registers` case, on a Verilog
+  netlist that Yosys writes from the RTL
+  (`make test-top_registers_netlist-icarus`, about five minutes). `make ci`
+  runs it beside `make test`. The other directed cases run on the team
+  simulator and Verilator only.
 - Synthesis meets the clock only by the synthesis tool's estimate after
   repair (13 ps to spare). Its report on ideal clocks before buffering and
   sizing shows four paths short after two rounds of pipelining: the ratio
