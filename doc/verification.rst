@@ -393,8 +393,15 @@ the reset. The long runs that measure the figures of merit are kept in
      - ``APPLY`` of new ``PRE``, ``CFD_DELAY`` and ``THRESHOLD`` completing
        1, 3 and 12 samples after an arm started, and on an idle channel
      - S4, configuration and apply
+   * - ``top_short_gate_marks``
+     - team 1
+     - ``PRE`` 32 with a 16-sample total gate, so every gate ends before its
+       trigger, and a 60 LSB pulse 9 to 20 samples ahead of each larger
+       pulse; the larger pulse's own mark, seen before the event opens, lies
+       past the gate end and must not set ``PILEUP``
+     - event flags by onset, mark history
    * - ``top_registers_netlist``
-     - Icarus 1, outside ``make test``
+     - Icarus 1, run by ``make ci`` beside ``make test``
      - the register case on the netlist that Icarus reads
      - portability of the design and testbench
 
