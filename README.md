@@ -92,7 +92,7 @@ requirements' figures.
 | Single pulses falsely flagged, 4 LSB rms noise | 0.000 % of 1,063 | at most 0.5 % | `make measure` (pileup_single) |
 | Time-stamp rms error, 500 LSB and more, table loaded | 20.7 ps over 964 pulses | at most 120 ps | `make measure` (timing) |
 | Time-stamp rms error, identity table (for reference) | 137.8 ps | | `make measure` (timing) |
-| Line and branch coverage of the RTL | 100.0 % lines, 99.4 % branches | 90 % | `make coverage` |
+| Line and branch coverage of the RTL | 100.0 % lines, 99.5 % branches | 90 % | `make coverage` |
 | Merger sustained rate, TREADY high, all queues full | 3.0 clocks per record | 4 | `make test T=merger` |
 
 Synthesis of the full block (`make synth`, ASAP7 RVT, slow corner, 2.0 ns):
