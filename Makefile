@@ -10,6 +10,8 @@ DESIGN_LIST := rtl/slk_top.f
 MODEL_LIST := rtl/slk_models.f
 CHECK_LIST := rtl/slk_checkers.f
 LINT_WAIVERS := rtl/slk_lint.vlt
+ANALYZER_LIST := rtl/slk_analyzer_top.f
+ANALYZER_CHECK_LIST := rtl/slk_analyzer_checkers.f
 SIMULATORS := team verilator icarus
 
 include tools/tools.mk
@@ -24,6 +26,8 @@ DESIGN_FILES := $(call list_sources,$(DESIGN_LIST))
 # Design tops: the whole block once it exists, its units until then
 UNIT_TOPS := $(basename $(notdir $(filter-out %_pkg.sv %_if.sv,$(DESIGN_FILES))))
 DESIGN_TOPS := $(if $(filter rtl/slk_top.sv,$(DESIGN_FILES)),slk_top,$(UNIT_TOPS))
+ANALYZER_FILES := $(call list_sources,$(ANALYZER_LIST))
+ANALYZER_TOPS := $(if $(filter rtl/slk_analyzer_top.sv,$(ANALYZER_FILES)),slk_analyzer_top)
 
 VERILATOR_LINT := verilator --quiet --lint-only -Wall $(LINT_WAIVERS)
 VERILATOR_SIM := verilator --binary --timing --assert --timescale 1ns/1ps --x-initial unique --x-assign unique \
@@ -55,13 +59,20 @@ ci:
 lint:
 	@echo "lint: tops $(DESIGN_TOPS)"
 	@for file in $(wildcard rtl/*.sv); do \
-	  grep -qx "$$file" $(DESIGN_LIST) $(MODEL_LIST) $(CHECK_LIST) || echo "NOTE: $$file is in no file list"; \
+	  grep -qx "$$file" $(DESIGN_LIST) $(MODEL_LIST) $(CHECK_LIST) $(ANALYZER_LIST) $(ANALYZER_CHECK_LIST) \
+	    || echo "NOTE: $$file is in no file list"; \
 	done
 	@for top in $(DESIGN_TOPS); do \
 	  echo "lint: verilator $$top"; \
 	  $(VERILATOR_LINT) -f $(MODEL_LIST) -f $(DESIGN_LIST) -f $(CHECK_LIST) --top-module $$top; \
 	  echo "lint: slang $$top"; \
 	  $(SLANG) -f $(MODEL_LIST) -f $(DESIGN_LIST) -f $(CHECK_LIST) --top $$top; \
+	done
+	@for top in $(ANALYZER_TOPS); do \
+	  echo "lint: verilator $$top"; \
+	  $(VERILATOR_LINT) -f $(MODEL_LIST) -f $(ANALYZER_LIST) -f $(ANALYZER_CHECK_LIST) --top-module $$top; \
+	  echo "lint: slang $$top"; \
+	  $(SLANG) -f $(MODEL_LIST) -f $(ANALYZER_LIST) -f $(ANALYZER_CHECK_LIST) --top $$top; \
 	done
 	@echo "PASS lint"
 
@@ -70,6 +81,10 @@ elab:
 	@for top in $(DESIGN_TOPS); do \
 	  echo "elab: $$top"; \
 	  $(call ELAB_CHECK,$$top,-f $(DESIGN_LIST),$(MODEL_FILES)); \
+	done
+	@for top in $(ANALYZER_TOPS); do \
+	  echo "elab: $$top"; \
+	  $(call ELAB_CHECK,$$top,-f $(ANALYZER_LIST),$(MODEL_FILES)); \
 	done
 	@echo "PASS elab"
 
