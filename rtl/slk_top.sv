@@ -53,6 +53,7 @@ module slk_top
   logic                          sent_pileup;
   logic       [NUM_CHANNELS-1:0] channel_idle;
   logic                          block_idle;
+  logic                          run_previous_q;
 
   // Time base
   slk_timebase u_timebase (
@@ -121,8 +122,17 @@ module slk_top
     assign channel_idle[channel] = channel_ctrl[channel].status.idle;
   end
 
-  // Nothing in flight anywhere
-  assign block_idle = (&channel_idle) && !processor_busy && merger_empty;
+  // Nothing in flight anywhere. In the clock after RUN falls, the conditioner's input register
+  // can still hold a sample that may start an arm, and the channel does not yet see it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      run_previous_q <= 1'b0;
+    end else begin
+      run_previous_q <= run;
+    end
+  end
+
+  assign block_idle = (&channel_idle) && !processor_busy && merger_empty && !run_previous_q;
 
   // Shared event processor
   slk_event_processor #(
