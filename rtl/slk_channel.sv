@@ -10,7 +10,6 @@ module slk_channel
     input logic                       [SAMPLE_W-1:0] adc_data,
     input logic                                      adc_valid,
     input logic                                      adc_over_range,
-    input slk_time_t                                 now,
     input logic                       [ TABLE_W-1:0] fraction_table,
           slk_channel_ctrl_if.channel                ctrl,
           slk_event_if.source                        events
@@ -62,7 +61,6 @@ module slk_channel
       .adc_data(adc_data),
       .adc_valid(adc_valid),
       .adc_over_range(adc_over_range),
-      .now(now),
       .enable(ctrl.enable),
       .run(ctrl.run),
       .apply_pending(ctrl.apply_pending),

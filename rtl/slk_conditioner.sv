@@ -8,7 +8,6 @@ module slk_conditioner
     input  logic                [SAMPLE_W-1:0] adc_data,
     input  logic                               adc_valid,
     input  logic                               adc_over_range,
-    input  slk_time_t                          now,
     input  logic                               enable,
     input  logic                               run,
     input  logic                               apply_pending,
@@ -55,7 +54,6 @@ module slk_conditioner
   logic                                     in_code_valid_q;
   logic                                     in_over_range_q;
   logic                [      SAMPLE_W-1:0] in_sample_q;
-  slk_time_t                                in_now_q;
   slk_tick_t                                in_tick_q;
   logic                                     in_enable_q;
   logic                                     in_run_q;
@@ -86,7 +84,6 @@ module slk_conditioner
   logic                [      SAMPLE_W-1:0] beat_sample_q;
   logic                                     beat_bad_q;
   slk_tick_t                                beat_tick_q;
-  slk_time_t                                beat_now_q;
   logic                                     beat_warmup_q;
   logic                [        BASE_W-1:0] beat_baseline_q;
   logic                [        BASE_W-1:0] beat_noise_q;
@@ -112,7 +109,8 @@ module slk_conditioner
   logic                [      SAMPLE_W-1:0] stuck_low_q;
   logic                [      SAMPLE_W-1:0] stuck_high_q;
 
-  // Count clocks since reset
+  // Count clocks since reset. The event processor rebuilds time stamps from its own copy of
+  // this count, so it must never be held or gated.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tick_q <= '0;
@@ -148,7 +146,6 @@ module slk_conditioner
     in_code_q <= adc_data;
     in_code_valid_q <= adc_valid;
     in_over_range_q <= adc_over_range;
-    in_now_q <= now;
     in_tick_q <= tick_q;
     in_shift_q <= baseline_shift;
     in_window_q <= baseline_window;
@@ -217,7 +214,6 @@ module slk_conditioner
     beat_sample_q <= in_sample_q;
     beat_bad_q <= sample_over_range || sample_missing;
     beat_tick_q <= in_tick_q;
-    beat_now_q <= in_now_q;
     beat_baseline_q <= tracker_baseline;
     beat_noise_q <= noise_estimate;
     beat_settled_q <= tracker_settled;
@@ -296,7 +292,6 @@ module slk_conditioner
   assign samples.sample = beat_sample_q;
   assign samples.bad = beat_bad_q;
   assign samples.tick = beat_tick_q;
-  assign samples.now = beat_now_q;
   assign samples.warmup = beat_warmup_q;
   assign samples.baseline = beat_baseline_q;
   assign samples.noise = beat_noise_q;

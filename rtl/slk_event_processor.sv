@@ -7,6 +7,7 @@ module slk_event_processor
 ) (
     input  logic                   clk,
     input  logic                   rst_n,
+    input  slk_time_t              now,
            slk_event_if.sink       events    [NUM_CHANNELS],
            slk_record_if.source    records,
            slk_table_if.table_side thresholds,
@@ -18,6 +19,8 @@ module slk_event_processor
   localparam int unsigned LATENCY = 7;
   localparam int unsigned LOOKUP_STAGE = 3;
   localparam int unsigned RATIO_STAGE = 6;
+  localparam int unsigned AGE_STAGE = RATIO_STAGE - 3;
+  localparam int unsigned HALF_W = TIME_W / 2;
   localparam int unsigned INVALID_MASK = (1 << FLAG_SAT_SHORT) | (1 << FLAG_SAT_TAIL)
       | (1 << FLAG_SAT_TOTAL) | (1 << FLAG_RATIO_INVALID);
 
@@ -154,6 +157,38 @@ module slk_event_processor
     high_q5 <= high_q4;
   end
 
+  // Count the sample tick of the next clock. The channels count the same tick from reset and
+  // never hold it, so the difference to an event's tick is the event's age in clocks.
+  slk_tick_t next_tick_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_tick_q <= TICK_W'(1);
+    end else begin
+      next_tick_q <= next_tick_q + TICK_W'(1);
+    end
+  end
+
+  // Rebuild the time stamp as now less the age, in two halves. A sync load is made only while
+  // nothing is in flight, so now has counted one per clock since every event's sample.
+  slk_tick_t              age_q;
+  logic      [  HALF_W:0] low_difference;
+  logic      [HALF_W-1:0] low_q;
+  logic                   borrow_q;
+  logic      [HALF_W-1:0] high_q;
+  slk_time_t              stamp_ts;
+
+  assign low_difference = {1'b0, now[HALF_W-1:0]} - (HALF_W + 1)'(age_q);
+
+  always_ff @(posedge clk) begin
+    age_q <= next_tick_q - event_q[AGE_STAGE].stamp.tick;
+    low_q <= low_difference[HALF_W-1:0];
+    borrow_q <= low_difference[HALF_W];
+    high_q <= now[TIME_W-1:HALF_W];
+  end
+
+  assign stamp_ts = {high_q - HALF_W'(borrow_q), low_q};
+
   // Classify
   slk_event_t  last;
   slk_class_e  class_code;
@@ -171,7 +206,8 @@ module slk_event_processor
       class_code = CLASS_AMBIGUOUS;
     end
 
-    record_d.stamp = last.stamp;
+    record_d.stamp.ts = stamp_ts;
+    record_d.stamp.frac = last.stamp.frac;
     record_d.channel = channel_q[RATIO_STAGE-1];
     record_d.ratio = ratio;
     record_d.bin = bin_q5;

@@ -67,7 +67,7 @@ module slk_integrator
   // Event slots
   logic       [          SLOTS-1:0]             slot_valid_q;
   slk_tick_t  [          SLOTS-1:0]             slot_start_q;
-  slk_stamp_t [          SLOTS-1:0]             slot_stamp_q;
+  logic       [          SLOTS-1:0][FRAC_W-1:0] slot_fraction_q;
   logic       [          SLOTS-1:0][BASE_W-1:0] slot_baseline_q;
   logic       [          SLOTS-1:0]             slot_settled_q;
   logic       [          SLOTS-1:0]             slot_fault_q;
@@ -233,7 +233,7 @@ module slk_integrator
   always_ff @(posedge clk) begin
     if (accept) begin
       slot_start_q[write_slot] <= new_start;
-      slot_stamp_q[write_slot] <= trigger.stamp;
+      slot_fraction_q[write_slot] <= trigger.fraction;
       slot_baseline_q[write_slot] <= trigger.baseline;
       slot_settled_q[write_slot] <= trigger.settled;
       slot_fault_q[write_slot] <= trigger.fault;
@@ -476,9 +476,12 @@ module slk_integrator
     end
   end
 
+  // Take the stamp tick back from the gate start. PRE changes only while the channel holds
+  // nothing, so the sum gives the trigger's sample tick.
   always_ff @(posedge clk) begin
     if (engine_take) begin
-      out_payload_q.stamp <= slot_stamp_q[engine_slot_q];
+      out_payload_q.stamp.tick <= slot_start_q[engine_slot_q] + slk_tick_t'(pre_q);
+      out_payload_q.stamp.frac <= slot_fraction_q[engine_slot_q];
       out_payload_q.short_sum <= short_sum;
       out_payload_q.tail_sum <= tail_sum;
       out_payload_q.total_sum <= total_sum;

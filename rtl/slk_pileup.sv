@@ -106,7 +106,7 @@ module slk_pileup
 
   // The detector reads only the sample, its noise and its timing
   logic unused_fields;
-  assign unused_fields = ^{samples.bad, samples.now, samples.baseline, samples.settled,
+  assign unused_fields = ^{samples.bad, samples.baseline, samples.settled,
                            samples.fault, samples.enabled, samples.arm_allowed};
 
   // Take the new settings with the first sample they govern

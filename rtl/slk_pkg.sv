@@ -136,6 +136,12 @@ package slk_pkg;
     logic [FRAC_W-1:0] frac;
   } slk_stamp_t;
 
+  // Stamp inside a channel: tick of the time-stamp sample with fraction
+  typedef struct packed {
+    slk_tick_t         tick;
+    logic [FRAC_W-1:0] frac;
+  } slk_tick_stamp_t;
+
   // Per-channel configuration, shadow and active copies
   typedef struct packed {
     logic                      polarity;
@@ -159,7 +165,7 @@ package slk_pkg;
 
   // Event from a channel to the event processor
   typedef struct packed {
-    slk_stamp_t          stamp;
+    slk_tick_stamp_t     stamp;
     slk_sum_t            short_sum;
     slk_sum_t            tail_sum;
     slk_sum_t            total_sum;

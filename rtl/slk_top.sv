@@ -113,7 +113,6 @@ module slk_top
         .adc_data      (adc_data[channel*SAMPLE_W+:SAMPLE_W]),
         .adc_valid     (adc_valid[channel]),
         .adc_over_range(adc_over_range[channel]),
-        .now           (now),
         .fraction_table(fraction_table),
         .ctrl          (channel_ctrl[channel]),
         .events        (channel_events[channel])
@@ -140,6 +139,7 @@ module slk_top
   ) u_event_processor (
       .clk       (clk),
       .rst_n     (rst_n),
+      .now       (now),
       .events    (channel_events),
       .records   (records),
       .thresholds(threshold_table),

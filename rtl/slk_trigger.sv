@@ -51,7 +51,6 @@ module slk_trigger
   logic      arm_allowed_q[1:FRONT_STAGES];
   logic      fault_q      [1:FRONT_STAGES];
   slk_tick_t tick_q       [1:FRONT_STAGES];
-  slk_time_t now_q        [1:FRONT_STAGES];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -77,14 +76,12 @@ module slk_trigger
 
   always_ff @(posedge clk) begin
     warmup_q[1] <= samples.warmup;
-    fault_q[1] <= samples.fault;
-    tick_q[1] <= samples.tick;
-    now_q[1] <= samples.now;
+    fault_q[1]  <= samples.fault;
+    tick_q[1]   <= samples.tick;
     for (int stage = 2; stage <= FRONT_STAGES; stage++) begin
       warmup_q[stage] <= warmup_q[stage-1];
-      fault_q[stage] <= fault_q[stage-1];
-      tick_q[stage] <= tick_q[stage-1];
-      now_q[stage] <= now_q[stage-1];
+      fault_q[stage]  <= fault_q[stage-1];
+      tick_q[stage]   <= tick_q[stage-1];
     end
   end
 
@@ -157,10 +154,8 @@ module slk_trigger
 
   // Keep the previous beat and the crossing
   slk_tick_t                   previous_tick_q;
-  slk_time_t                   previous_now_q;
   logic signed [    CFD_W-1:0] previous_cfd_q;
   slk_tick_t                   cross_tick_q;
-  slk_time_t                   cross_now_q;
   logic signed [    CFD_W-1:0] cross_before_q;
   logic signed [    CFD_W-1:0] cross_after_q;
 
@@ -243,7 +238,6 @@ module slk_trigger
   always_ff @(posedge clk) begin
     if (step_valid) begin
       previous_tick_q <= tick_q[FRONT_STAGES];
-      previous_now_q  <= now_q[FRONT_STAGES];
       previous_cfd_q  <= cfd;
     end
     if (arm_start) begin
@@ -251,10 +245,9 @@ module slk_trigger
       level_latched_q <= level;
     end
     if (crossing) begin
-      cross_tick_q <= previous_tick_q;
-      cross_now_q <= previous_now_q;
+      cross_tick_q   <= previous_tick_q;
       cross_before_q <= previous_cfd_q;
-      cross_after_q <= cfd;
+      cross_after_q  <= cfd;
     end
   end
 
@@ -290,7 +283,6 @@ module slk_trigger
   logic                      decision_q;
   slk_tick_t                 held_onset_q;
   slk_tick_t                 held_tick_q;
-  slk_time_t                 held_now_q;
   logic                      held_fault_q;
   logic        [LEVEL_W-1:0] held_level_q;
   logic signed [  CFD_W-1:0] held_before_q;
@@ -306,13 +298,12 @@ module slk_trigger
 
   always_ff @(posedge clk) begin
     if (step_valid && decide_trigger) begin
-      held_onset_q <= onset_q;
-      held_tick_q <= found_q ? cross_tick_q : previous_tick_q;
-      held_now_q <= found_q ? cross_now_q : previous_now_q;
-      held_fault_q <= fault_q[FRONT_STAGES];
-      held_level_q <= level_latched_q;
+      held_onset_q  <= onset_q;
+      held_tick_q   <= found_q ? cross_tick_q : previous_tick_q;
+      held_fault_q  <= fault_q[FRONT_STAGES];
+      held_level_q  <= level_latched_q;
       held_before_q <= found_q ? cross_before_q : previous_cfd_q;
-      held_after_q <= found_q ? cross_after_q : cfd;
+      held_after_q  <= found_q ? cross_after_q : cfd;
     end
   end
 
@@ -357,8 +348,7 @@ module slk_trigger
     triggers.valid = fraction_valid;
     triggers.onset = held_onset_q;
     triggers.sample_tick = held_tick_q;
-    triggers.stamp.ts = held_now_q;
-    triggers.stamp.frac = fraction;
+    triggers.fraction = fraction;
     triggers.baseline = held_baseline_q;
     triggers.settled = held_settled_q;
     triggers.fault = held_fault_q;

@@ -23,6 +23,18 @@ module slk_conditioner_checker
 );
 
   localparam slk_tick_t WINDOW_LAST = '1;
+  localparam slk_tick_t BEAT_DELAY = 2;
+
+  // Count clocks since reset
+  slk_tick_t clock_tick_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clock_tick_q <= '0;
+    end else begin
+      clock_tick_q <= clock_tick_q + TICK_W'(1);
+    end
+  end
 
   // Beats in tick order, one per clock once started
   assert property (@(posedge clk) disable iff (!rst_n) $past(beat_valid) |-> beat_valid)
@@ -34,6 +46,11 @@ module slk_conditioner_checker
       beat_tick
   ) + TICK_W'(1))
   else $error("conditioner: beat tick %0d follows %0d", beat_tick, $past(beat_tick));
+
+  // The event processor rebuilds time stamps from a tick that counts clocks since reset
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid |-> beat_tick == clock_tick_q - BEAT_DELAY)
+  else $error("conditioner: beat tick %0d in clock %0d after reset", beat_tick, clock_tick_q);
 
   // Activity of each sample exactly L_BUSY clocks after its beat
   assert property (@(posedge clk) disable iff (!rst_n) activity_valid |-> $past(

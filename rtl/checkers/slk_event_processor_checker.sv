@@ -8,7 +8,8 @@ module slk_event_processor_checker
 ) (
     input logic                                clk,
     input logic                                rst_n,
-          slk_event_if.sink                    events      [NUM_CHANNELS],
+    input slk_time_t                           now,
+          slk_event_if.sink                    events       [NUM_CHANNELS],
     input logic             [NUM_CHANNELS-1:0] request,
     input logic             [NUM_CHANNELS-1:0] grant,
     input logic                                granted,
@@ -16,7 +17,9 @@ module slk_event_processor_checker
     input slk_event_t                          chosen,
     input logic                                record_valid,
     input slk_record_t                         record,
-    input logic                                busy
+    input logic                                busy,
+    input logic                                rebuild_valid,
+    input slk_tick_t                           rebuild_age
 );
 
   localparam int unsigned WAIT_W = $clog2(NUM_CHANNELS + 1);
@@ -78,10 +81,29 @@ module slk_event_processor_checker
         "event processor: channels %b waited %0d clocks or more", request & overdue, NUM_CHANNELS
     );
 
+  // Count clocks since reset, the sample tick of the channels
+  slk_tick_t tick_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tick_q <= '0;
+    end else begin
+      tick_q <= tick_q + TICK_W'(1);
+    end
+  end
+
+  // Expect the time of the event's sample: now less its age in the grant clock
+  slk_tick_t grant_age;
+  slk_time_t expected_ts;
+
+  assign grant_age   = tick_q - chosen.stamp.tick;
+  assign expected_ts = now - TIME_W'(grant_age);
+
   // Follow each accepted event to its record
   logic       [LATENCY-1:0]                accepted_q;
   logic       [LATENCY-1:0][CHANNEL_W-1:0] channel_q;
   slk_event_t [LATENCY-1:0]                event_q;
+  slk_time_t  [LATENCY-1:0]                expected_ts_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -90,7 +112,8 @@ module slk_event_processor_checker
       accepted_q <= {accepted_q[LATENCY-2:0], granted};
     end
     channel_q <= {channel_q[LATENCY-2:0], grant_index};
-    event_q   <= {event_q[LATENCY-2:0], chosen};
+    event_q <= {event_q[LATENCY-2:0], chosen};
+    expected_ts_q <= {expected_ts_q[LATENCY-2:0], expected_ts};
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) record_valid == accepted_q[LATENCY-1])
@@ -107,7 +130,7 @@ module slk_event_processor_checker
 
   assert property (@(posedge clk) disable iff (!rst_n)
       record_valid |-> record.channel == channel_q[LATENCY-1]
-          && record.stamp == event_q[LATENCY-1].stamp
+          && record.stamp.frac == event_q[LATENCY-1].stamp.frac
           && record.short_sum == event_q[LATENCY-1].short_sum
           && record.tail_sum == event_q[LATENCY-1].tail_sum
           && record.total_sum == event_q[LATENCY-1].total_sum)
@@ -115,6 +138,23 @@ module slk_event_processor_checker
     $error(
         "event processor: record of channel %0d does not match the event accepted", record.channel
     );
+
+  // Check the rebuilt time stamp
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_valid |-> record.stamp.ts == expected_ts_q[LATENCY-1])
+  else
+    $error(
+        "event processor: time stamp %0h of channel %0d, expected %0h",
+        record.stamp.ts,
+        record.channel,
+        expected_ts_q[LATENCY-1]
+    );
+
+  // An age of 2^16 clocks would alias to a young event. Every record reaches the merger below
+  // L_REL, so an age at or above it means the channels have changed.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rebuild_valid |-> rebuild_age < TICK_W'(L_REL))
+  else $error("event processor: event %0d clocks old at the time-stamp rebuild", rebuild_age);
 
   assert property (@(posedge clk) disable iff (!rst_n)
       record_valid |-> (record.flags | FLAG_W'(1 << FLAG_RATIO_INVALID))
@@ -180,6 +220,7 @@ bind slk_event_processor slk_event_processor_checker #(
 ) u_checker (
     .clk(clk),
     .rst_n(rst_n),
+    .now(now),
     .events(events),
     .request(request),
     .grant(grant),
@@ -188,5 +229,7 @@ bind slk_event_processor slk_event_processor_checker #(
     .chosen(chosen),
     .record_valid(records.valid),
     .record(records.payload),
-    .busy(busy)
+    .busy(busy),
+    .rebuild_valid(valid_q[AGE_STAGE+1]),
+    .rebuild_age(age_q)
 );

@@ -7,23 +7,23 @@ module slk_integrator_checker
     parameter int unsigned POINTER_W = 4,
     parameter int unsigned BANKS = 2
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic       [POINTER_W-1:0] held,
-    input logic                       trigger_valid,
-    input slk_stamp_t                 trigger_stamp,
-    input logic                       accept,
-    input logic                       lost,
-    input logic                       queue_full,
-    input logic                       events_valid,
-    input logic                       events_ready,
-    input slk_event_t                 events_payload,
-    input logic       [    BANKS-1:0] bank_writing,
-    input logic                       read_valid,
-    input logic                       read_bank,
-    input logic                       engine_start,
-    input logic                       engine_done,
-    input slk_tick_t                  candidate_distance
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic            [POINTER_W-1:0] held,
+    input logic                            trigger_valid,
+    input slk_tick_stamp_t                 trigger_stamp,
+    input logic                            accept,
+    input logic                            lost,
+    input logic                            queue_full,
+    input logic                            events_valid,
+    input logic                            events_ready,
+    input slk_event_t                      events_payload,
+    input logic            [    BANKS-1:0] bank_writing,
+    input logic                            read_valid,
+    input logic                            read_bank,
+    input logic                            engine_start,
+    input logic                            engine_done,
+    input slk_tick_t                       candidate_distance
 );
 
   localparam int unsigned RING_W = POINTER_W;
@@ -35,12 +35,12 @@ module slk_integrator_checker
   localparam slk_sum_t SUM_MAX = {1'b0, {(SUM_W - 1) {1'b1}}};
   localparam slk_sum_t SUM_MIN = {1'b1, {(SUM_W - 1) {1'b0}}};
 
-  slk_stamp_t [        RING-1:0] stamp_ring_q;
-  logic       [      RING_W-1:0] ring_write_q;
-  logic       [      RING_W-1:0] ring_read_q;
-  logic       [      RING_W-1:0] ring_count;
-  logic       [READ_COUNT_W-1:0] read_count_q;
-  logic                          release_event;
+  slk_tick_stamp_t [        RING-1:0] stamp_ring_q;
+  logic            [      RING_W-1:0] ring_write_q;
+  logic            [      RING_W-1:0] ring_read_q;
+  logic            [      RING_W-1:0] ring_count;
+  logic            [READ_COUNT_W-1:0] read_count_q;
+  logic                               release_event;
 
   assign release_event = events_valid && events_ready;
   assign ring_count = ring_write_q - ring_read_q;
@@ -147,7 +147,7 @@ bind slk_integrator slk_integrator_checker #(
     .rst_n(rst_n),
     .held(held),
     .trigger_valid(trigger.valid),
-    .trigger_stamp(trigger.stamp),
+    .trigger_stamp({trigger.sample_tick, trigger.fraction}),
     .accept(accept),
     .lost(lost),
     .queue_full(queue_full),

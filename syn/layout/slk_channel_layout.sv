@@ -10,7 +10,6 @@ module slk_channel_layout
     input  logic             [SAMPLE_W-1:0] adc_data,
     input  logic                            adc_valid,
     input  logic                            adc_over_range,
-    input  slk_time_t                       now,
     input  logic             [ TABLE_W-1:0] fraction_table,
     input  slk_chan_cfg_t                   config_active,
     input  logic                            enable,
@@ -53,7 +52,6 @@ module slk_channel_layout
       .adc_data      (adc_data),
       .adc_valid     (adc_valid),
       .adc_over_range(adc_over_range),
-      .now           (now),
       .fraction_table(fraction_table),
       .ctrl          (ctrl),
       .events        (events)

@@ -7,6 +7,7 @@ module slk_event_processor_layout
 ) (
     input  logic                               clk,
     input  logic                               rst_n,
+    input  slk_time_t                          now,
     input  logic        [    NUM_CHANNELS-1:0] event_valid,
     output logic        [    NUM_CHANNELS-1:0] event_ready,
     input  slk_event_t  [    NUM_CHANNELS-1:0] event_payload,
@@ -53,6 +54,7 @@ module slk_event_processor_layout
   ) u_event_processor (
       .clk       (clk),
       .rst_n     (rst_n),
+      .now       (now),
       .events    (events),
       .records   (records),
       .thresholds(thresholds),

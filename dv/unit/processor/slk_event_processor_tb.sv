@@ -17,6 +17,12 @@ module slk_event_processor_tb;
   localparam int unsigned RESET_CLOCKS = 5;
   localparam int unsigned DRAIN_CLOCKS = 40;
   localparam longint unsigned CLOCK_LIMIT = 2000000;
+  localparam int unsigned HISTORY_W = 9;
+  localparam int unsigned HISTORY = 1 << HISTORY_W;
+
+  // Oldest time-stamp sample at the offer. With the round-robin wait and the stages before the
+  // rebuild, the age there stays below L_REL, as it does in the block.
+  localparam int unsigned AGE_MAX = L_REL - NUM_CHANNELS - 8;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -60,12 +66,14 @@ module slk_event_processor_tb;
   slk_record_if records ();
   slk_table_if thresholds ();
   logic busy;
+  slk_time_t processor_now;
 
   slk_event_processor #(
       .NUM_CHANNELS(NUM_CHANNELS)
   ) u_processor (
       .clk(clk),
       .rst_n(rst_n),
+      .now(processor_now),
       .events(events),
       .records(records),
       .thresholds(thresholds),
@@ -95,6 +103,12 @@ module slk_event_processor_tb;
       .sync_loaded(sync_loaded),
       .sync_missed(sync_missed)
   );
+
+  // Give the processor the time base moved by a per-pass offset, so passes cross the carry
+  // out of the low half and the 64-bit wrap
+  slk_time_t now_offset;
+
+  assign processor_now = now + now_offset;
 
   // Channel ports as plain arrays
   logic       [NUM_CHANNELS-1:0] offer_valid;
@@ -216,25 +230,30 @@ module slk_event_processor_tb;
     PASS_SWAP
   } pass_kind_e;
 
-  pass_kind_e               pass_kind;
-  int unsigned              pass_serial;
-  int                       pass_limit;
-  int unsigned              offer_load;
-  logic                     traffic_on;
-  int                       next_event     [NUM_CHANNELS];
-  int unsigned              offered_id     [NUM_CHANNELS];
-  int unsigned              wait_clocks    [NUM_CHANNELS];
-  longint                   accept_clock   [  MAX_EVENTS];
-  logic        [      15:0] stamp_high     [  MAX_EVENTS];
-  logic        [FRAC_W-1:0] stamp_frac     [  MAX_EVENTS];
-  logic                     received       [  MAX_EVENTS];
-  int unsigned              accepted_total;
-  int unsigned              received_total;
-  longint                   swap_clock;
-  logic                     swap_seen;
-  logic                     bank_before;
-  logic                     bank_after;
-  int unsigned              bank_records   [           2];
+  pass_kind_e                   pass_kind;
+  int unsigned                  pass_serial;
+  int                           pass_limit;
+  int unsigned                  offer_load;
+  logic                         traffic_on;
+  int                           next_event     [NUM_CHANNELS];
+  int unsigned                  offered_id     [NUM_CHANNELS];
+  int unsigned                  wait_clocks    [NUM_CHANNELS];
+  longint                       accept_clock   [  MAX_EVENTS];
+  slk_time_t                    stamp_ts       [  MAX_EVENTS];
+  logic            [FRAC_W-1:0] stamp_frac     [  MAX_EVENTS];
+  int unsigned                  taken          [NUM_CHANNELS] [$];
+  logic                         received       [  MAX_EVENTS];
+  int unsigned                  accepted_total;
+  int unsigned                  received_total;
+  longint                       swap_clock;
+  logic                         swap_seen;
+  logic                         bank_before;
+  logic                         bank_after;
+  int unsigned                  bank_records   [           2];
+
+  // The processor's time of recent clocks and the first clock of its steady count
+  slk_time_t                    now_history    [     HISTORY];
+  longint unsigned              steady_since;
 
   // Next event of a channel in this pass, or -1
   function automatic int find_next(input int channel, input int start);
@@ -252,10 +271,18 @@ module slk_event_processor_tb;
   always @(posedge clk) begin
     if (!rst_n) begin
       offer_valid <= '0;
+      steady_since = 0;
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
         wait_clocks[channel] = 0;
       end
     end else begin
+      // Note the time of this clock before any offer reads it
+      if (clock_count > 0
+          && processor_now != now_history[HISTORY_W'(clock_count - 1)] + slk_time_t'(1)) begin
+        steady_since = clock_count;
+      end
+      now_history[clock_count[HISTORY_W-1:0]] = processor_now;
+
       if ($countones(offer_ready) > 1) begin
         report_error($sformatf("%0d grants in one clock", $countones(offer_ready)));
       end
@@ -267,6 +294,7 @@ module slk_event_processor_tb;
         end
         if (offer_valid[channel] && offer_ready[channel]) begin
           accept_clock[offered_id[channel]] = longint'(clock_count);
+          taken[channel].push_back(offered_id[channel]);
           accepted_total++;
           wait_clocks[channel] = 0;
         end else if (offer_valid[channel]) begin
@@ -280,13 +308,18 @@ module slk_event_processor_tb;
           if (traffic_on && next_event[channel] >= 0 && (next_random() % 100) < offer_load) begin
             int index;
             int unsigned id;
+            longint unsigned age_limit;
+            longint unsigned sample_clock;
             slk_event_t payload;
             index = next_event[channel];
             id = index;
-            stamp_high[id] = 16'(next_random());
+            age_limit = clock_count - steady_since;
+            if (age_limit > {32'd0, AGE_MAX}) age_limit = {32'd0, AGE_MAX};
+            sample_clock = clock_count - {32'd0, next_random()} % (age_limit + 64'd1);
+            stamp_ts[id] = now_history[sample_clock[HISTORY_W-1:0]];
             stamp_frac[id] = FRAC_W'(next_random());
             received[id] = 1'b0;
-            payload.stamp.ts = {stamp_high[id], 16'(pass_serial), 32'(id)};
+            payload.stamp.tick = slk_tick_t'(sample_clock);
             payload.stamp.frac = stamp_frac[id];
             payload.short_sum = SUM_W'(event_short[index]);
             payload.tail_sum = SUM_W'(event_tail[index]);
@@ -319,11 +352,17 @@ module slk_event_processor_tb;
       int unsigned class_wanted;
       logic        bank_wanted;
       record = records.payload;
-      id = record.stamp.ts[31:0];
-      pass = int'(record.stamp.ts[47:32]);
+      pass   = int'(pass_serial);
+      if (taken[record.channel].size() == 0) begin
+        id = MAX_EVENTS;
+      end else begin
+        id = taken[record.channel].pop_front();
+      end
       index = int'(id);
-      if (pass != int'(pass_serial) || index >= pass_limit || received[id] !== 1'b0) begin
-        report_error($sformatf("record with unknown or repeated stamp %h", record.stamp.ts));
+      if (index >= pass_limit) begin
+        report_error($sformatf("record of channel %0d for no event taken", record.channel));
+      end else if (received[id] !== 1'b0) begin
+        report_error($sformatf("second record of event %0d", index));
       end else begin
         received[id] = 1'b1;
         received_total++;
@@ -343,8 +382,18 @@ module slk_event_processor_tb;
                        longint'(clock_count) - accept_clock[id]
                        ));
         end
-        if (int'(record.channel) != event_channel[index] || record.stamp.ts[63:48] != stamp_high[id]
-            || record.stamp.frac != stamp_frac[id]
+        if (record.stamp.ts != stamp_ts[id] || record.stamp.frac != stamp_frac[id]) begin
+          report_error($sformatf(
+                       "event %0d pass %0d: time stamp %h fraction %0d, expected %h %0d",
+                       index,
+                       pass,
+                       record.stamp.ts,
+                       record.stamp.frac,
+                       stamp_ts[id],
+                       stamp_frac[id]
+                       ));
+        end
+        if (int'(record.channel) != event_channel[index]
             || record.short_sum != SUM_W'(event_short[index])
             || record.tail_sum != SUM_W'(event_tail[index])
             || record.total_sum != SUM_W'(event_total[index])) begin
@@ -426,6 +475,22 @@ module slk_event_processor_tb;
     thresholds.swap <= 1'b0;
   endtask
 
+  // Start a pass at plain time, or a little before the low half carries, or before the wrap
+  task automatic move_time_base();
+    slk_time_t start;
+    logic [31:0] high;
+    logic [31:0] lead;
+    high = 32'd1 + next_random() % 8;
+    lead = next_random() % 256;
+    case (pass_serial % 3)
+      0: start = now;
+      1: start = {high, 32'd0} - {32'd0, lead};
+      default: start = '0 - {32'd0, lead};
+    endcase
+    now_offset = start - now;
+    $display("pass %0d starts at time %h", pass_serial, start);
+  endtask
+
   // Run one pass over the first limit events
   task automatic run_pass(input pass_kind_e kind, input int limit, input int unsigned load);
     @(negedge clk);
@@ -440,6 +505,7 @@ module slk_event_processor_tb;
     pass_kind  = kind;
     pass_limit = limit;
     offer_load = load;
+    move_time_base();
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       next_event[channel] = find_next(channel, 0);
     end
@@ -667,6 +733,7 @@ module slk_event_processor_tb;
     thresholds.write_data = '0;
     thresholds.swap = 1'b0;
     thresholds.bin_base = '0;
+    now_offset = '0;
     sync_in = 1'b0;
     sync_arm = 1'b0;
     sync_value = '0;

@@ -308,20 +308,20 @@ module tb_slk_trigger;
   endtask
 
   // Collect decisions and triggers
-  byte                     seen_kind         [$];
-  longint                  seen_onset        [$];
-  longint                  seen_end          [$];
-  slk_tick_t               seen_trigger_onset[$];
-  slk_tick_t               seen_trigger_tick [$];
-  slk_stamp_t              seen_stamp        [$];
-  logic       [BASE_W-1:0] seen_baseline     [$];
-  logic                    seen_settled      [$];
-  logic                    seen_fault        [$];
+  byte                    seen_kind         [$];
+  longint                 seen_onset        [$];
+  longint                 seen_end          [$];
+  slk_tick_t              seen_trigger_onset[$];
+  slk_tick_t              seen_trigger_tick [$];
+  logic      [FRAC_W-1:0] seen_frac         [$];
+  logic      [BASE_W-1:0] seen_baseline     [$];
+  logic                   seen_settled      [$];
+  logic                   seen_fault        [$];
 
-  bit                      monitoring = 1'b0;
-  longint                  activity_index;
-  longint                  arm_onset;
-  bit                      in_arm;
+  bit                     monitoring = 1'b0;
+  longint                 activity_index;
+  longint                 arm_onset;
+  bit                     in_arm;
 
   always @(posedge clk) begin
     if (monitoring && rst_n) begin
@@ -374,7 +374,7 @@ module tb_slk_trigger;
       if (triggers.valid) begin
         seen_trigger_onset.push_back(triggers.onset);
         seen_trigger_tick.push_back(triggers.sample_tick);
-        seen_stamp.push_back(triggers.stamp);
+        seen_frac.push_back(triggers.fraction);
         seen_baseline.push_back(triggers.baseline);
         seen_settled.push_back(triggers.settled);
         seen_fault.push_back(triggers.fault);
@@ -407,7 +407,7 @@ module tb_slk_trigger;
                      ));
       end
       if (expect_kind[index] == "T") begin
-        if (trigger_index >= seen_stamp.size()) begin
+        if (trigger_index >= seen_frac.size()) begin
           report_error($sformatf("trigger with onset %0d never sent", expect_onset[index]));
         end else begin
           check_trigger(trigger_index, index, decision);
@@ -415,32 +415,30 @@ module tb_slk_trigger;
         trigger_index++;
       end
     end
-    if (seen_stamp.size() != trigger_index) begin
-      report_error($sformatf("%0d triggers sent, %0d expected", seen_stamp.size(), trigger_index));
+    if (seen_frac.size() != trigger_index) begin
+      report_error($sformatf("%0d triggers sent, %0d expected", seen_frac.size(), trigger_index));
     end
   endtask
 
   task automatic check_trigger(input int trigger_index, input int index, input longint decision);
-    slk_stamp_t              stamp;
-    logic       [FRAC_W-1:0] frac;
-    logic       [BASE_W-1:0] baseline;
-    logic                    settled;
-    logic                    fault;
-    stamp = seen_stamp[trigger_index];
+    logic [FRAC_W-1:0] frac;
+    logic [BASE_W-1:0] baseline;
+    logic              settled;
+    logic              fault;
     frac = table_entry(expect_frac[index]);
     baseline = baseline_at(expect_onset[index] + longint'(L_BASE) - 1);
     settled = settled_at(expect_onset[index] + longint'(L_BASE) - 1);
     fault = fault_at(decision);
     if (seen_trigger_onset[trigger_index] != slk_tick_t'(expect_onset[index])
         || seen_trigger_tick[trigger_index] != slk_tick_t'(expect_end[index])
-        || stamp.ts != slk_time_t'(expect_ts[index]) || stamp.frac != frac) begin
+        || seen_trigger_tick[trigger_index] != slk_tick_t'(expect_ts[index])
+        || seen_frac[trigger_index] != frac) begin
       report_error($sformatf(
-                   "trigger %0d: onset %0d k %0d ts %0d frac %0d, expected %0d %0d %0d %0d",
+                   "trigger %0d: onset %0d tick %0d frac %0d, expected onset %0d k %0d ts %0d frac %0d",
                    trigger_index,
                    seen_trigger_onset[trigger_index],
                    seen_trigger_tick[trigger_index],
-                   stamp.ts,
-                   stamp.frac,
+                   seen_frac[trigger_index],
                    slk_tick_t'(expect_onset[index]),
                    slk_tick_t'(expect_end[index]),
                    expect_ts[index],
@@ -483,7 +481,7 @@ module tb_slk_trigger;
     seen_end.delete();
     seen_trigger_onset.delete();
     seen_trigger_tick.delete();
-    seen_stamp.delete();
+    seen_frac.delete();
     seen_baseline.delete();
     seen_settled.delete();
     seen_fault.delete();
@@ -524,7 +522,6 @@ module tb_slk_trigger;
       samples.sample <= SAMPLE_W'(t < sample_count ? longint'(stimulus[t]) : last);
       samples.bad <= 1'b0;
       samples.tick <= slk_tick_t'(t);
-      samples.now <= slk_time_t'(t);
       samples.warmup <= t < warmup_length;
       samples.baseline <= baseline_at(t);
       samples.noise <= '0;
@@ -536,7 +533,7 @@ module tb_slk_trigger;
       @(posedge clk);
       if (t > 0 && t % REPORT_EVERY == 0) begin
         $display("  %s: %0d samples, %0d decisions, %0d triggers", case_name, t, seen_kind.size(),
-                 seen_stamp.size());
+                 seen_frac.size());
       end
     end
     monitoring = 1'b0;
@@ -613,7 +610,7 @@ module tb_slk_trigger;
         passed++;
       end
       $display("case %s: %0d decisions, %0d triggers seen, %0d errors", case_name,
-               seen_kind.size(), seen_stamp.size(), case_errors);
+               seen_kind.size(), seen_frac.size(), case_errors);
     end
 
     if (error_count == 0) begin
