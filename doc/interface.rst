@@ -728,6 +728,42 @@ as in flight, because any sample may start an arm, and so does a channel in
 the few clocks after either bit clears, while its last armable samples pass
 the arming step.
 
+Time stamps inside the block
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The channels do not carry ``now``. Every sample carries a 16-bit tick, the
+count of clocks since reset modulo 2\ :sup:`16`, so sample *t* has tick *t*
+mod 2\ :sup:`16`. An event leaves its channel with the tick *k* of its
+time-stamp sample *m* - 1 and the fraction. The event processor keeps the same
+count. Five clocks after it grants the event, in a clock whose tick is *T*, it
+forms the age *a* = (*T* - *k*) mod 2\ :sup:`16` and the time stamp ``now`` -
+*a*. The subtraction is split into two 32-bit halves, and the high half takes
+the borrow one clock after the low half is formed.
+
+The result is the time of sample *k* exactly when two conditions hold. The
+true age must be below 2\ :sup:`16` clocks, and ``now`` must have counted by
+one in every clock since sample *k*.
+
+The pipeline bounds the age. The last gate sample lies at most 255 samples
+after the time-stamp sample (``PRE`` = 0, ``LONG`` = 256). The event is offered
+to the processor 49 clocks after that sample arrives, waits at most 15 clocks
+for its grant and is rebuilt 5 clocks after the grant, which gives a largest
+age of 324 clocks. The open-event queue adds nothing to this, because the
+time-stamp samples of one channel's events are at least 18 clocks apart and
+each event is taken within 15 clocks. Independently, every record reaches the
+merger below ``L_REL`` (416 clocks), which the release rule relies on. Both
+bounds are far below 2\ :sup:`16` = 65,536, and the processor's checker
+asserts that no event reaches the rebuild at an age of ``L_REL`` or more.
+
+``now`` counts by one in every clock except at a sync load, and a load is made
+only while nothing is in flight. A sample can start an arm only if ``RUN`` was
+1 in the clock it arrived. ``RUN`` is 0 in the decision clock, and
+``STATUS.IDLE`` stays 0 in the first clock after ``RUN`` falls, while the
+last sample that arrived with ``RUN`` = 1 is still in the conditioner's input
+register. Every event whose time-stamp sample arrived before a load has
+therefore left the processor by then, and every later event has its sample
+after the load.
+
 Configuration and apply
 -----------------------
 
