@@ -66,18 +66,26 @@ $(foreach entry,$(TOP_DIRECTED),$(eval $(call top_test,$(call top_field,$(entry)
 # Measurement cases get no simulator, so make test leaves them out
 $(foreach entry,$(TOP_MEASURED),$(eval $(call top_test,$(call top_field,$(entry),1),1,,$(call top_field,$(entry),2))))
 
-# Register case on Icarus, through a netlist written out by Yosys. The run
-# takes several minutes, so it has no simulator here and make test leaves it
-# out. Run it with make test-top_registers_netlist-icarus.
-TESTS += top_registers_netlist
-TOP_TESTS += top_registers_netlist
-top_registers_netlist_CASE := registers
-top_registers_netlist_TOP := slk_tb_top
-top_registers_netlist_FILES := dv/tb/slk_tb_netlist.f dv/tb/slk_tb_top.f
-top_registers_netlist_SEEDS := 1
-top_registers_netlist_SIMS :=
-top_registers_netlist_PRE := $(TOP_CASES)/registers/cmds.txt
-top_registers_netlist_ARGS := +case=$(TOP_CASES)/registers +out=$$$$dir +max_clocks=20000
+# Every directed case on Icarus, through a netlist written out by Yosys,
+# because Icarus cannot read interface ports. The runs take from minutes to
+# an hour each, so they have no simulator here and make test leaves them out.
+# make test-icarus runs them all; make test-top_<case>_netlist-icarus runs one.
+# $(1) case, $(2) cycle limit
+define top_netlist_test
+TESTS += top_$(1)_netlist
+TOP_TESTS += top_$(1)_netlist
+ICARUS_TESTS += top_$(1)_netlist
+top_$(1)_netlist_CASE := $(1)
+top_$(1)_netlist_TOP := slk_tb_top
+top_$(1)_netlist_FILES := dv/tb/slk_tb_netlist.f dv/tb/slk_tb_top.f
+top_$(1)_netlist_SEEDS := 1
+top_$(1)_netlist_SIMS :=
+top_$(1)_netlist_PRE := $(TOP_CASES)/$(1)/cmds.txt
+top_$(1)_netlist_ARGS := +case=$(TOP_CASES)/$(1) +out=$$$$$$$$dir +max_clocks=$(2)
+endef
+
+ICARUS_TESTS :=
+$(foreach entry,$(TOP_DIRECTED),$(eval $(call top_netlist_test,$(call top_field,$(entry),1),$(call top_field,$(entry),4))))
 
 # Case files from the Python model
 $(TOP_CASES)/%/cmds.txt: $(TOP_MODEL_FILES)
@@ -126,6 +134,12 @@ $(foreach name,$(TOP_TESTS),$(foreach sim,$(SIMULATORS),$(foreach seed,$($(name)
 test: $(addprefix check-,$(foreach name,$(filter $(TOP_TESTS),$(if $(T),$(T),$(TESTS))),$(call top_runs,$(name))))
 $(foreach name,$(TOP_TESTS),$(eval test-$(name): $(addprefix check-,$(call top_runs,$(name)))))
 $(foreach name,$(TOP_TESTS),$(foreach sim,$(SIMULATORS),$(eval test-$(name)-$(sim): $(addprefix check-,$(call top_runs,$(name),$(sim))))))
+
+# Every directed case on Icarus
+test-icarus: $(addprefix check-,$(foreach name,$(ICARUS_TESTS),$(name)-icarus-1))
+	$(call summarize,$(foreach name,$(ICARUS_TESTS),$(BUILD)/test/$(name)/icarus/1/result),test-icarus)
+
+.PHONY: test-icarus
 
 # Every top-level run of make test, without the unit tests
 test-top: $(addprefix check-,$(foreach name,$(TOP_TESTS),$(call top_runs,$(name))))
