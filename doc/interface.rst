@@ -183,8 +183,8 @@ bit. With ``POLARITY`` = 1 the code is inverted (16383 - *d*) so that pulses
 always rise. The conditioned sample is
 
 * *x(t)* = *d(t)* or 16383 - *d(t)*, when *v(t)* = 1;
-* *x(t)* = *x(t* - 1), when *v(t)* = 0 (the previous value is held; it is 0
-  before the first valid sample after reset).
+* *x(t)* = *x(t* - 1), when *v(t)* = 0 (the previous value is held), except
+  in clock 0 and in an enable clock (see `Channel enable`_), where it is 0.
 
 Sample *t* is over-range when *v(t)* = 1 and (*o(t)* = 1 or *d(t)* = 0 or
 *d(t)* = 16383). It is missing when *v(t)* = 0. A sample that is either is
@@ -197,7 +197,8 @@ Evaluated samples
 
 The baseline, noise and excursion logic runs on every second sample, because
 each update closes a loop that has room for one carry-propagate add per clock.
-Sample *t* is *evaluated* when *t* is even. Odd samples take no part in these
+Sample *t* is *evaluated* when *t* is even and the channel is on in clock *t*.
+Odd samples, and the samples of a channel that is off, take no part in these
 three quantities.
 
 Busy samples
@@ -211,7 +212,8 @@ light of a pulse, including its slow tail, cannot bias them.
   it ends as a trigger or as a rejected arm.
 * For a trigger (including one lost because the queue was full), the samples
   from *e* + 1 to the later of *e* + ``HOLDOFF`` and the last sample of its
-  gates, *s* + *G* - 1, where *s* and *G* are defined in `Gates`_.
+  gates, *s* + *G* - 1, where *s* and *G* are defined in `Gates`_. An enable
+  clock ends this interval (see `Channel enable`_).
 
 Baseline
 ~~~~~~~~
@@ -232,10 +234,11 @@ sample. Otherwise, if the sample is not busy and *inside* holds:
 * *A* = *A* - floor(*A* / 256) + floor(\|*D*\| / 256);
 * *U* = min(*U* + 1, 2\ :sup:`18` - 1).
 
-*A* is the noise accumulator (unsigned Q14.10, never re-seeded). The noise
-estimate is *N* = min(*A* + floor(*A* / 4), 2\ :sup:`24` - 1), which is 1.25
-times the mean absolute deviation of quiet samples, close to the rms for
-Gaussian noise. Rounding the baseline step half up keeps the baseline free of
+*A* is the noise accumulator (unsigned Q14.10). A seed sample leaves it
+alone, except the first seed sample at or after an enable clock, which sets
+*A* to 0 as well. The noise estimate is *N* = min(*A* + floor(*A* / 4),
+2\ :sup:`24` - 1), which is 1.25 times the mean absolute deviation of quiet
+samples, close to the rms for Gaussian noise. Rounding the baseline step half up keeps the baseline free of
 the bias that a plain floor would give, which would otherwise shift the tail
 integral of every event.
 
@@ -243,8 +246,8 @@ The baseline is *settled* when *U* >= 2\ :sup:`k+2`. This test is made again
 on every evaluated sample, busy or not, with that sample's *k*, and a seed
 sample clears it.
 
-After reset *B*, *A*, *U* and both excursion timers are 0. The conditioner runs
-on every sample from reset on, whether or not the channel is enabled.
+After reset *B*, *A*, *U* and both excursion timers are 0. While the channel
+is off they keep their values.
 
 Seed samples are the first evaluated sample of each warm-up (busy or not) and
 every evaluated, non-busy sample at which the excursion timer *E*, as it stood
@@ -270,15 +273,17 @@ one count is two clocks.
 Stuck bits
 ~~~~~~~~~~
 
-The raw lane code is watched over fixed windows of 2\ :sup:`16` clocks
-(clocks *j* 2\ :sup:`16` to (*j* + 1) 2\ :sup:`16` - 1 after reset). Within a
-window, a bit has *toggled* when it differs between two consecutive valid
-samples that both lie inside the window (a missing sample is skipped, and the
-monitor runs whether or not the channel is enabled). At the end of a window, bit *b* (0 to 12) is reported stuck when it
-has not toggled but some bit above it has. It is reported stuck-at-0 or
-stuck-at-1 according to its value in the last valid sample of the window.
-Stuck bits are sticky in ``STUCK`` until software clears them. While any
-stuck bit of a channel is set, its records carry ``CHANNEL_FAULT``.
+The raw lane code is watched while the channel is on, over windows of
+2\ :sup:`16` clocks counted from the latest enable clock *t*\ :sub:`w`
+(clocks *t*\ :sub:`w` + *j* 2\ :sup:`16` to *t*\ :sub:`w` + (*j* + 1)
+2\ :sup:`16` - 1). Within a window, a bit has *toggled* when it differs
+between two consecutive valid samples that both lie inside the window (a
+missing sample is skipped). At the end of a window, bit *b* (0 to 12) is
+reported stuck when it has not toggled but some bit above it has. It is
+reported stuck-at-0 or stuck-at-1 according to its value in the last valid
+sample of the window. Stuck bits are sticky in ``STUCK`` until software
+clears them or an enable clock clears them all. While any stuck bit of a
+channel is set, its records carry ``CHANNEL_FAULT``.
 
 Bit 13, the top bit, is never reported, because no more significant bit
 exists to show that the input is moving.
@@ -286,13 +291,14 @@ exists to show that the input is moving.
 Warm-up
 ~~~~~~~
 
-A channel is in warm-up for 512 clocks after its ``ENABLE`` bit goes from 0
-to 1 (whatever ``RUN`` is), and for 512 clocks after a change of its active
-polarity (also while it is disabled). Warm-up covers
-samples *t*\ :sub:`w` to *t*\ :sub:`w` + 511, where *t*\ :sub:`w` is the
-first clock with the bit set or the first sample with the new polarity. The
-first evaluated sample of the warm-up is a seed sample. The channel arms
-nothing during warm-up, and warm-up clocks are dead time.
+A channel is in warm-up for 512 clocks from each enable clock (whatever
+``RUN`` is), and for 512 clocks after a change of its active polarity while
+it is on. Switching the channel off ends the warm-up, and a polarity change
+made while it is off starts none. Warm-up covers samples *t*\ :sub:`w` to
+*t*\ :sub:`w` + 511, where *t*\ :sub:`w` is the enable clock or the first
+sample with the new polarity. The first evaluated sample of the warm-up is a
+seed sample. The channel arms nothing during warm-up, and warm-up clocks are
+dead time.
 
 Trigger and timing
 ------------------
@@ -417,9 +423,11 @@ The channel keeps the prefix sums
 * *C(t)* = (*C(t* - 1) + *x(t)*) mod 2\ :sup:`23`, and
 * *K(t)* = (*K(t* - 1) + bad(*t*)) mod 2\ :sup:`9`,
 
-over every sample since reset, in a 512-sample delay line. Any gate then costs
-two reads, and the gates of successive events can overlap freely, so there is
-no integration dead time.
+over the samples that enter its 512-sample delay line. Any gate then costs two
+reads, and the gates of successive events can overlap freely, so there is no
+integration dead time. Every sample enters the delay line while the channel is
+on, and after the channel is switched off until it is idle (see `Channel
+enable`_). No gate spans that pause, so it does not show in any sum.
 
 Gates
 ~~~~~
@@ -751,6 +759,59 @@ polarity change starts a warm-up, which re-seeds the baseline.
 ``BIN_BASE`` and the fraction-correction table are used as they stand when an
 event reaches the step that uses them. Write the fraction-correction table
 while ``RUN`` is 0 if every trigger must see the same table.
+
+Channel enable
+--------------
+
+A channel is *on* in every clock in which its bit in ``ENABLE`` is 1, and
+*off* in every other clock. A clock in which the bit is 1 and was 0 in the
+clock before is an *enable clock*. After reset every channel is off, so the
+first clock with the bit set is an enable clock.
+
+When the bit goes to 0, the channel arms nothing new, but it finishes an arm
+in progress and every event it holds. Until it is idle (no arm in progress, no
+trigger on its way to the integrator and no held event), its samples still
+enter the delay line, the trigger and the pile-up detector, so that those
+events get their full gates and their flags. The channel is idle at most 512
+clocks after the bit goes to 0. From then on it holds still until its next
+enable clock:
+
+* no sample enters the delay line, and neither delay-line RAM is enabled;
+* the pile-up detector makes no mark and the trigger makes no decision;
+* ``TRIGGERS``, ``REJECTED``, ``LOST``, ``OVER_RANGE``, ``MISSING``,
+  ``LIVE`` and ``DEAD`` do not count.
+
+Records that the channel handed on before are still sent, and counted by class
+or as dropped, in the usual way.
+
+From the first clock in which the channel is off, its baseline, noise and
+excursion tracker, its stuck-bit monitor and its warm-up stand still.
+``BASELINE_STATUS``, ``NOISE_STATUS``, ``STUCK`` and the ``EXCURSION`` and
+``SETTLED`` bits keep their values, and ``WARMUP`` reads 0. Writing 1 to a
+``STUCK`` bit still clears it. An ``APPLY`` is copied as for any idle channel,
+and a change of polarity made while the channel is off starts no warm-up.
+
+An enable clock *t*\ :sub:`w` returns the channel to its state after reset:
+
+* the held sample is 0 unless sample *t*\ :sub:`w` is valid;
+* a warm-up starts, and its first evaluated sample seeds the baseline and sets
+  the noise accumulator to 0;
+* the stuck-bit windows restart at *t*\ :sub:`w`, and ``STUCK`` is cleared;
+* the hold-off and the busy samples of earlier triggers end at
+  *t*\ :sub:`w` - 1;
+* earlier triggers and marks no longer flag events that open after the
+  warm-up starts (see `Event flags`_).
+
+The trigger and the pile-up detector look back at most 16 samples and arm or
+mark nothing during the warm-up, so from the end of the warm-up the channel
+behaves exactly as it would after a reset. Two things are kept. The prefix sums
+of the delay line carry on, and only their differences are ever used. A
+pending ``AFTER_LOSS`` is kept too, so that a loss or a drop before the
+channel was switched off is still reported on its next record.
+
+If the bit is set again before the channel is idle, the enable clock acts as
+above, and the arm in progress and the held events are still finished. An arm
+that ends in a trigger at or after *t*\ :sub:`w` starts its own hold-off.
 
 Register map
 ------------
@@ -1194,6 +1255,15 @@ Requests that meet
      - Matched by onset; see `Event flags`_.
    * - Pulse during warm-up
      - No arm is made. The clocks are dead time, and nothing is counted.
+   * - Pulse on a channel that is off
+     - No arm is made, and nothing is counted. The clocks are not enabled
+       clocks, so they are neither live nor dead.
+   * - ``ENABLE`` cleared while a channel holds events
+     - The channel finishes them with its samples still flowing and then holds
+       still. See `Channel enable`_.
+   * - ``ENABLE`` set again before the channel is idle
+     - The held events are finished, and the enable clock restarts the
+       channel as after reset.
    * - Fraction-correction table written during traffic
      - Each trigger uses the entry as it stands at its lookup. Which triggers
        see the new entry is not defined.
