@@ -104,6 +104,8 @@ class ChannelModel:
         settled = False
         noise_now = 0
         seed_pending = False
+        noise_clear_pending = False
+        exc_time_evaluated = 0
         self.baseline = [0] * length
         self.baseline_float = [0.0] * length
         self.noise = [0] * length
@@ -148,11 +150,13 @@ class ChannelModel:
         toggled = 0
         last_valid_code = None
         window_has_valid = False
+        window_origin = 0
         self.stuck = [0] * length
         clears = sorted(inputs.stuck_clears)
         clear_index = 0
 
         held_release = []
+        drain_end = -1
         copy_clock = None
         pending_since = None
         last_trigger_end = -spec.L_DEC - 1
@@ -190,6 +194,7 @@ class ChannelModel:
 
             enabled_bit = inputs.enable[t]
             run_bit = inputs.run[t]
+            restart = enabled_bit and not previous_enable
 
             # Conditioned sample
             if valid[t]:
@@ -198,6 +203,8 @@ class ChannelModel:
                 is_over = over[t] or code == 0 or code == SAMPLE_MAX
                 is_bad = 1 if is_over else 0
             else:
+                if restart:
+                    held_x = 0
                 is_over = False
                 is_bad = 1
             x[t] = held_x
@@ -212,39 +219,51 @@ class ChannelModel:
                 elif is_over:
                     self.over_range_count.append(t)
 
-            # Warm-up
-            if enabled_bit and not previous_enable:
-                warmup_start = t
-            if polarity_changed_at == t:
+            # Warm-up, only while the channel is on
+            if restart or (polarity_changed_at == t and enabled_bit):
                 warmup_start = t
             previous_enable = enabled_bit
-            in_warmup = warmup_start is not None and warmup_start <= t < warmup_start + WARMUP_CLOCKS
+            in_warmup = (enabled_bit and warmup_start is not None
+                         and warmup_start <= t < warmup_start + WARMUP_CLOCKS)
             if warmup_start == t:
                 epoch += 1
                 epoch_start.append(t)
                 seed_pending = True
                 pu_state = 0
                 pu_quiet = 0
+            if restart:
+                noise_clear_pending = True
+            if not enabled_bit:
+                seed_pending = False
+                noise_clear_pending = False
             self.warmup_flag[t] = in_warmup
 
-            # Stuck-bit windows
+            # Stuck-bit windows, counted from the enable clock
+            if restart:
+                stuck_low = 0
+                stuck_high = 0
+                window_origin = t
             while clear_index < len(clears) and clears[clear_index][0] <= t:
                 stuck_low &= ~clears[clear_index][1]
                 stuck_high &= ~clears[clear_index][2]
                 clear_index += 1
-            if not t & STUCK_MASK:
-                toggled = 0
-                last_valid_code = None
-                window_has_valid = False
-            if valid[t]:
-                if last_valid_code is not None:
-                    toggled |= last_valid_code ^ data[t]
-                last_valid_code = data[t]
-                window_has_valid = True
+            if enabled_bit:
+                if not (t - window_origin) & STUCK_MASK:
+                    toggled = 0
+                    last_valid_code = None
+                    window_has_valid = False
+                if valid[t]:
+                    if last_valid_code is not None:
+                        toggled |= last_valid_code ^ data[t]
+                    last_valid_code = data[t]
+                    window_has_valid = True
             self.stuck[t] = stuck_low | stuck_high << 16
             fault_now = (stuck_low | stuck_high) != 0
 
-            # Trigger
+            # Trigger, whose earlier hold-off and busy samples end at an enable clock
+            if restart:
+                holdoff_end = min(holdoff_end, t - 1)
+                busy_end = min(busy_end, t - 1)
             rise_value = held_x - (x[t - rise] if t >= rise else 0)
             armable = (run_bit and enabled_bit and not pending and not in_warmup
                        and arm is None and t > holdoff_end)
@@ -301,6 +320,7 @@ class ChannelModel:
                             held_release.append(release)
                         holdoff_end = t + arm_config["holdoff"]
                         busy_end = max(busy_end, holdoff_end, last_gate)
+                        drain_end = max(drain_end, last_gate + spec.L_LOOK)
                     if outcome != "reject":
                         last_trigger_end = t
                     arm = None
@@ -310,13 +330,17 @@ class ChannelModel:
             if arm_active[t]:
                 last_arm_sample = t
 
-            # Baseline, noise and excursion on evaluated samples
-            if not t & 1:
+            # Baseline, noise and excursion on evaluated samples, held while the channel is off
+            if enabled_bit and not t & 1:
+                exc_time_evaluated = exc_time
                 big_x = held_x << BASE_FRAC
                 difference = big_x - base
                 inside = -window <= difference <= window
                 reseed = exc_time != 0 and excursion >= reseed_limit and not busy_now
                 if seed_pending or reseed:
+                    if noise_clear_pending:
+                        noise_acc = 0
+                        noise_clear_pending = False
                     base = big_x
                     base_float = float(big_x)
                     settle = 0
@@ -347,7 +371,7 @@ class ChannelModel:
             baseline_float_out[t] = base_float
             noise_out[t] = noise_now
             settled_out[t] = settled
-            excursion_out[t] = exc_time != 0 and excursion >= exc_time
+            excursion_out[t] = exc_time_evaluated != 0 and excursion >= exc_time_evaluated
 
             # Pile-up detector
             p_value = (held_x - (x[t - 1] if t >= 1 else 0)) - (
@@ -383,7 +407,10 @@ class ChannelModel:
                     if p_value < -hysteresis:
                         pu_state = 2
                         onset = max(pu_start, t - spec.MARK_SPAN_MAX)
-                        self.marks.append({"onset": onset, "epoch": epoch, "at": t})
+                        # An off channel marks only until it has drained, and later marks
+                        # could not flag any event
+                        if enabled_bit or arm is not None or t <= drain_end:
+                            self.marks.append({"onset": onset, "epoch": epoch, "at": t})
 
             # Copy the shadow in the first idle clock at least APPLY_WAIT after the write completed,
             # which is the clock before the request became pending
@@ -398,7 +425,7 @@ class ChannelModel:
             self.pending_flag[t] = pending or copy_clock == t
 
             # Window end for stuck bits
-            if t & STUCK_MASK == STUCK_MASK and window_has_valid:
+            if enabled_bit and (t - window_origin) & STUCK_MASK == STUCK_MASK and window_has_valid:
                 for bit in range(13):
                     above = toggled >> (bit + 1)
                     if not (toggled >> bit) & 1 and above:

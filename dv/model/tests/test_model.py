@@ -107,16 +107,49 @@ class ChannelRunTest(unittest.TestCase):
         self.assertEqual(model.triggers, [])
         self.assertTrue(model.warmup_flag[611] and not model.warmup_flag[612])
 
+    def test_enable_restarts_as_after_reset(self):
+        length = 12000
+        lane = generator.Lane(length, noise=3.0)
+        for time in range(1500, length - 1000, 700):
+            lane.add_pulse(time + 0.3, 2500, generator.GAMMA)
+        data, valid, over = lane.quantize()
+        valid[6000:6003] = False
+        runs = []
+        for enable in ([4 <= t < 5000 or t >= 6000 for t in range(length)],
+                       [t >= 6000 for t in range(length)]):
+            inputs = channel.ChannelInputs(length)
+            inputs.enable = enable
+            inputs.run = [True] * length
+            model = channel.ChannelModel(0, data.tolist(), valid.tolist(), over.tolist(), inputs).run()
+            runs.append((model, channel.build_events(model)))
+        (again, again_events), (fresh, fresh_events) = runs
 
-def run_lane(data, config=None, enable_at=None, valid=None, apply_at=(), length=None):
-    """Channel model over a lane with RUN high and ENABLE from enable_at."""
+        # Off from 5000: the status holds and nothing arms
+        self.assertTrue(all(again.baseline[t] == again.baseline[5100] for t in range(5100, 6000)))
+        self.assertTrue(all(again.noise[t] == again.noise[5100] for t in range(5100, 6000)))
+        self.assertFalse(any(again.warmup_flag[5000:6000]))
+        self.assertFalse(any(5000 <= trigger["onset"] < 6000 for trigger in again.triggers))
+
+        # From the enable clock on, the same as a channel enabled once after reset
+        self.assertEqual(again.x[6000:6003], [0, 0, 0])
+        for name in ("baseline", "noise", "stuck", "settled", "excursion_flag", "warmup_flag", "busy"):
+            self.assertEqual(getattr(again, name)[6000:], getattr(fresh, name)[6000:], name)
+        fields = ("short", "tail", "total", "flags")
+        late = [tuple(event[name] for name in fields) for event in again_events
+                if event["trigger"]["onset"] >= 6000]
+        self.assertEqual(late, [tuple(event[name] for name in fields) for event in fresh_events])
+        self.assertEqual(len(late), 6)
+
+
+def run_lane(data, config=None, enable_at=None, valid=None, apply_at=(), length=None, run=True):
+    """Channel model over a lane with ENABLE from enable_at and RUN as given."""
     length = length or len(data)
     inputs = channel.ChannelInputs(length)
     if config is not None:
         inputs.shadow = [(0, config)]
     inputs.apply_requests = list(apply_at)
     inputs.enable = [enable_at is not None and t >= enable_at for t in range(length)]
-    inputs.run = [True] * length
+    inputs.run = [run] * length
     valid = valid if valid is not None else [True] * length
     return channel.ChannelModel(0, list(data), list(valid), [False] * length, inputs).run()
 
@@ -144,7 +177,7 @@ class ConditionerTest(unittest.TestCase):
         config = spec.default_config()
         config["exc_time"] = 1
         data = [1000] * 1000 + [3000] * 200
-        model = run_lane(data, config=config, enable_at=None, apply_at=[0])
+        model = run_lane(data, config=config, enable_at=0, apply_at=[0], run=False)
         self.assertEqual(model.baseline[1000], model.baseline[999])
         # Sixteen outside samples, then the next evaluated sample seeds
         self.assertNotEqual(model.baseline[1031], 3000 << 10)
@@ -157,7 +190,7 @@ class ConditionerTest(unittest.TestCase):
         config["bl_shift"] = 0
         config["bl_window"] = 16383
         data = [16383 if t % 4 < 2 else 1 for t in range(6000)]
-        model = run_lane(data, config=config, apply_at=[0])
+        model = run_lane(data, config=config, enable_at=0, apply_at=[0], run=False)
         self.assertEqual(model.noise[-1], spec.NOISE_MAX)
 
     def test_stuck_toggles_stay_inside_a_window(self):
@@ -167,7 +200,7 @@ class ConditionerTest(unittest.TestCase):
             bit1 = 2 if t < window else 0
             data.append(0x1000 | bit1 | (0x20 if t % 2 else 0))
         valid = [t % 7 != 3 for t in range(2 * window + 1)]
-        model = run_lane(data, valid=valid)
+        model = run_lane(data, valid=valid, enable_at=0)
         # Bits 0 to 4 never toggle below bit 5, and bit 1 changes only across the window edge
         self.assertEqual(model.stuck[window], 0x2 << 16 | 0x1D)
         self.assertEqual(model.stuck[-1], 0x2 << 16 | 0x1F)
@@ -194,7 +227,7 @@ class ConditionerTest(unittest.TestCase):
 
 class PileupTest(unittest.TestCase):
     def test_mark_onset_is_bounded(self):
-        start = 100
+        start = 700
         p_values = [0] * start + [5, -5, 5] + [3] * 20 + [-5] + [0] * 60
         first = [0, 0]
         for t in range(2, len(p_values)):
@@ -204,7 +237,7 @@ class PileupTest(unittest.TestCase):
         for step in first:
             level += step
             data.append(level)
-        model = run_lane(data)
+        model = run_lane(data, enable_at=0, run=False)
         marks = [mark for mark in model.marks if mark["at"] > start]
         mark_at = start + 23
         self.assertEqual([(mark["at"], mark["onset"]) for mark in marks], [(mark_at, mark_at - 15)])
