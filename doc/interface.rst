@@ -212,8 +212,10 @@ light of a pulse, including its slow tail, cannot bias them.
   it ends as a trigger or as a rejected arm.
 * For a trigger (including one lost because the queue was full), the samples
   from *e* + 1 to the later of *e* + ``HOLDOFF`` and the last sample of its
-  gates, *s* + *G* - 1, where *s* and *G* are defined in `Gates`_. An enable
-  clock ends this interval (see `Channel enable`_).
+  gates, *s* + *G* - 1, where *s* and *G* are defined in `Gates`_.
+
+An enable clock ends both kinds of interval of every earlier arm, including an
+arm that is still in progress (see `Channel enable`_).
 
 Baseline
 ~~~~~~~~
@@ -797,7 +799,7 @@ An enable clock *t*\ :sub:`w` returns the channel to its state after reset:
 * a warm-up starts, and its first evaluated sample seeds the baseline and sets
   the noise accumulator to 0;
 * the stuck-bit windows restart at *t*\ :sub:`w`, and ``STUCK`` is cleared;
-* the hold-off and the busy samples of earlier triggers end at
+* the hold-off and the busy samples of earlier arms and triggers end at
   *t*\ :sub:`w` - 1;
 * earlier triggers and marks no longer flag events that open after the
   warm-up starts (see `Event flags`_).
@@ -811,7 +813,9 @@ channel was switched off is still reported on its next record.
 
 If the bit is set again before the channel is idle, the enable clock acts as
 above, and the arm in progress and the held events are still finished. An arm
-that ends in a trigger at or after *t*\ :sub:`w` starts its own hold-off.
+in progress at *t*\ :sub:`w` is decided and forms its event as usual, but it
+makes no sample from *t*\ :sub:`w` on busy, and a trigger it ends in starts no
+hold-off.
 
 Register map
 ------------
