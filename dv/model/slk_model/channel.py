@@ -260,10 +260,13 @@ class ChannelModel:
             self.stuck[t] = stuck_low | stuck_high << 16
             fault_now = (stuck_low | stuck_high) != 0
 
-            # Trigger, whose earlier hold-off and busy samples end at an enable clock
+            # Trigger. An enable clock ends the hold-off and busy samples of every earlier arm,
+            # and an arm it interrupts is finished without either.
             if restart:
                 holdoff_end = min(holdoff_end, t - 1)
                 busy_end = min(busy_end, t - 1)
+                if arm is not None:
+                    arm["stale"] = True
             rise_value = held_x - (x[t - rise] if t >= rise else 0)
             armable = (run_bit and enabled_bit and not pending and not in_warmup
                        and arm is None and t > holdoff_end)
@@ -277,7 +280,8 @@ class ChannelModel:
             if armable and rise_value >= threshold:
                 level = x[t - rise] if t >= rise else 0
                 arm = {"onset": t, "level": level, "config": config, "base": base,
-                       "base_float": base_float, "crossing": None, "epoch": epoch}
+                       "base_float": base_float, "crossing": None, "epoch": epoch, "stale": False}
+            stale_arm = arm is not None and arm["stale"]
             if arm is not None:
                 arm_active[t] = True
                 outcome = step_arm(arm, t, x, rise_value)
@@ -318,14 +322,15 @@ class ChannelModel:
                         self.triggers.append(trigger)
                         if not lost:
                             held_release.append(release)
-                        holdoff_end = t + arm_config["holdoff"]
-                        busy_end = max(busy_end, holdoff_end, last_gate)
+                        if not arm["stale"]:
+                            holdoff_end = t + arm_config["holdoff"]
+                            busy_end = max(busy_end, holdoff_end, last_gate)
                         drain_end = max(drain_end, last_gate + spec.L_LOOK)
                     if outcome != "reject":
                         last_trigger_end = t
                     arm = None
 
-            busy_now = arm_active[t] or t <= busy_end
+            busy_now = (arm_active[t] and not stale_arm) or t <= busy_end
             busy_out[t] = busy_now
             if arm_active[t]:
                 last_arm_sample = t
