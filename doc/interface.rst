@@ -473,8 +473,10 @@ saturation flag when it does. It never wraps.
 
 *B* is the baseline after the update of the last evaluated sample before the
 onset. Because busy samples never update the baseline, this is also its value
-at the decision and at the end of the event. The event also latches
-*settled* and the channel-fault state at the trigger.
+at the decision and at the end of the event. The event takes *settled* from the
+same sample, and the channel-fault state at the trigger. The two readings of
+*settled* differ only for an arm that an enable clock interrupts, whose
+baseline comes from before the seed.
 
 Event flags
 ~~~~~~~~~~~

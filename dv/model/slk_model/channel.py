@@ -280,7 +280,8 @@ class ChannelModel:
             if armable and rise_value >= threshold:
                 level = x[t - rise] if t >= rise else 0
                 arm = {"onset": t, "level": level, "config": config, "base": base,
-                       "base_float": base_float, "crossing": None, "epoch": epoch, "stale": False}
+                       "base_float": base_float, "settled": settled, "crossing": None, "epoch": epoch,
+                       "stale": False}
             stale_arm = arm is not None and arm["stale"]
             if arm is not None:
                 arm_active[t] = True
@@ -313,7 +314,7 @@ class ChannelModel:
                             "gate_start": gate_start, "last_gate": last_gate,
                             "config": arm_config, "base": arm["base"],
                             "base_float": arm["base_float"],
-                            "settled": settled, "fault": fault_now,
+                            "settled": arm["settled"], "fault": fault_now,
                             "epoch": arm["epoch"], "lost": lost,
                             "lost_uncertain": (held_most >= spec.OPEN_DEPTH) != (held_least >= spec.OPEN_DEPTH),
                             "release": release,
