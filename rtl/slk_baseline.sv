@@ -7,6 +7,7 @@ module slk_baseline
     input  logic                rst_n,
     input  logic                evaluate,
     input  logic                warmup_seed,
+    input  logic                noise_clear,
     input  logic                busy,
     input  logic [SAMPLE_W-1:0] sample,
     input  logic [         3:0] shift,
@@ -44,6 +45,7 @@ module slk_baseline
   // First update clock
   logic one_evaluate_q;
   logic one_seed_q;
+  logic one_noise_clear_q;
   logic one_busy_q;
   logic [SAMPLE_W-1:0] one_sample_q;
   logic [BOUND_W-1:0] one_upper_q;
@@ -83,6 +85,7 @@ module slk_baseline
   // Second update clock
   logic two_evaluate_q;
   logic two_seed_q;
+  logic two_noise_clear_q;
   logic two_busy_q;
   logic two_inside_q;
   logic [SAMPLE_W-1:0] two_sample_q;
@@ -122,6 +125,7 @@ module slk_baseline
 
   always_ff @(posedge clk) begin
     one_seed_q <= warmup_seed;
+    one_noise_clear_q <= noise_clear;
     one_busy_q <= busy;
     one_sample_q <= sample;
     one_upper_q <= BOUND_W'(sample) + BOUND_W'(window);
@@ -166,6 +170,7 @@ module slk_baseline
 
   always_ff @(posedge clk) begin
     two_seed_q <= one_seed_q || (!one_busy_q && reseed_request);
+    two_noise_clear_q <= one_noise_clear_q;
     two_busy_q <= one_busy_q;
     two_inside_q <= !above && !below;
     two_sample_q <= one_sample_q;
@@ -205,6 +210,9 @@ module slk_baseline
     end else if (two_evaluate_q) begin
       time_q <= two_time_q;
       if (two_seed_q) begin
+        if (two_noise_clear_q) begin
+          accumulator_q <= '0;
+        end
         baseline_q <= {two_sample_q, BASE_FRAC_W'(0)};
         settle_q <= '0;
         excursion_q <= '0;

@@ -67,6 +67,7 @@ module slk_channel
       .run(ctrl.run),
       .apply_pending(ctrl.apply_pending),
       .applied(applied),
+      .drained(quiet),
       .polarity(config_active.polarity),
       .baseline_shift(config_active.baseline_shift),
       .baseline_window(config_active.baseline_window),

@@ -13,6 +13,7 @@ module slk_conditioner
     input  logic                               run,
     input  logic                               apply_pending,
     input  logic                               applied,
+    input  logic                               drained,
     input  logic                               polarity,
     input  logic                [         3:0] baseline_shift,
     input  logic                [SAMPLE_W-1:0] baseline_window,
@@ -43,6 +44,7 @@ module slk_conditioner
   // together than this pipeline is deep, so a copy loaded at the applied marker could be stale.
   typedef struct packed {
     logic                        warmup_seed;
+    logic                        noise_clear;
     logic [SAMPLE_W-1:0] sample;
     logic [3:0]                  shift;
     logic [SAMPLE_W-1:0]         window;
@@ -58,6 +60,7 @@ module slk_conditioner
   slk_time_t                                in_now_q;
   slk_tick_t                                in_tick_q;
   logic                                     in_enable_q;
+  logic                                     in_restart_q;
   logic                                     in_run_q;
   logic                                     in_apply_pending_q;
   logic                                     in_applied_q;
@@ -68,13 +71,15 @@ module slk_conditioner
   slk_tick_t                                tick_q;
 
   // Warm-up and bad samples
-  logic                                     enable_previous_q;
   logic                                     polarity_previous_q;
   logic                [WARMUP_COUNT_W-1:0] warmup_count_q;
   logic                                     seed_pending_q;
+  logic                                     noise_clear_pending_q;
+  logic                                     restart;
   logic                                     warmup_start;
   logic                                     in_warmup;
   logic                                     warmup_seed;
+  logic                                     noise_clear;
   logic                                     sample_over_range;
   logic                                     sample_missing;
   logic                                     sample_enabled;
@@ -95,14 +100,15 @@ module slk_conditioner
   logic                                     beat_enabled_q;
   logic                                     beat_arm_allowed_q;
   logic                                     beat_applied_q;
+  logic                                     beat_restart_q;
   logic                                     over_range_q;
   logic                                     missing_q;
 
   // Baseline tracker feed
   logic                                     evaluate;
   slk_baseline_carry_t                      carry_in;
-  logic                                     evaluate_q          [L_BUSY+1];
-  slk_baseline_carry_t                      carry_q             [L_BUSY+1];
+  logic                                     evaluate_q            [L_BUSY+1];
+  slk_baseline_carry_t                      carry_q               [L_BUSY+1];
   logic                                     tracker_busy;
   logic                [        BASE_W-1:0] tracker_baseline;
   logic                [        BASE_W-1:0] tracker_accumulator;
@@ -127,6 +133,7 @@ module slk_conditioner
       in_valid_q <= 1'b0;
       in_sample_q <= '0;
       in_enable_q <= 1'b0;
+      in_restart_q <= 1'b0;
       in_run_q <= 1'b0;
       in_apply_pending_q <= 1'b0;
       in_applied_q <= 1'b0;
@@ -135,8 +142,11 @@ module slk_conditioner
       in_valid_q <= 1'b1;
       if (adc_valid) begin
         in_sample_q <= adc_data ^ {SAMPLE_W{polarity}};
+      end else if (enable && !in_enable_q) begin
+        in_sample_q <= '0;
       end
       in_enable_q <= enable;
+      in_restart_q <= enable && !in_enable_q;
       in_run_q <= run;
       in_apply_pending_q <= apply_pending;
       in_applied_q <= applied;
@@ -161,27 +171,32 @@ module slk_conditioner
         && (in_over_range_q || in_code_q == '0 || in_code_q == CODE_MAX);
     sample_missing = !in_code_valid_q;
     sample_enabled = in_enable_q && in_run_q;
-    warmup_start = in_valid_q
-        && ((in_enable_q && !enable_previous_q) || (in_polarity_q != polarity_previous_q));
-    in_warmup = warmup_start || warmup_count_q != '0;
-    warmup_seed = in_valid_q && (warmup_start || seed_pending_q) && !in_tick_q[0];
+    restart = in_valid_q && in_restart_q;
+    warmup_start = in_valid_q && in_enable_q
+        && (in_restart_q || in_polarity_q != polarity_previous_q);
+    in_warmup = in_enable_q && (warmup_start || warmup_count_q != '0);
+    warmup_seed = in_valid_q && in_enable_q && (warmup_start || seed_pending_q) && !in_tick_q[0];
+    noise_clear = warmup_seed && (restart || noise_clear_pending_q);
   end
 
+  // An off channel has no warm-up, so a polarity change while off starts none
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      enable_previous_q <= 1'b0;
       polarity_previous_q <= 1'b0;
       warmup_count_q <= '0;
       seed_pending_q <= 1'b0;
+      noise_clear_pending_q <= 1'b0;
     end else if (in_valid_q) begin
-      enable_previous_q   <= in_enable_q;
       polarity_previous_q <= in_polarity_q;
       if (warmup_start) begin
         warmup_count_q <= WARMUP_LAST;
+      end else if (!in_enable_q) begin
+        warmup_count_q <= '0;
       end else if (warmup_count_q != '0) begin
         warmup_count_q <= warmup_count_q - WARMUP_COUNT_W'(1);
       end
-      seed_pending_q <= (warmup_start || seed_pending_q) && in_tick_q[0];
+      seed_pending_q <= in_enable_q && (warmup_start || seed_pending_q) && in_tick_q[0];
+      noise_clear_pending_q <= in_enable_q && (restart || noise_clear_pending_q) && in_tick_q[0];
     end
   end
 
@@ -192,7 +207,9 @@ module slk_conditioner
     noise_estimate = noise_sum[BASE_W] ? NOISE_MAX : noise_sum[BASE_W-1:0];
   end
 
-  // Send one beat per sample
+  // Send one beat per sample while the channel is on or still drains. The beat of
+  // an enable clock carries the applied marker, so that every unit reloads its
+  // settings even if the copy was made while the beats were stopped.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       beat_valid_q <= 1'b0;
@@ -200,14 +217,16 @@ module slk_conditioner
       beat_enabled_q <= 1'b0;
       beat_arm_allowed_q <= 1'b0;
       beat_applied_q <= 1'b0;
+      beat_restart_q <= 1'b0;
       over_range_q <= 1'b0;
       missing_q <= 1'b0;
     end else begin
-      beat_valid_q <= in_valid_q;
+      beat_valid_q <= in_valid_q && (in_enable_q || !drained);
       beat_warmup_q <= in_valid_q && in_warmup;
       beat_enabled_q <= in_valid_q && sample_enabled;
       beat_arm_allowed_q <= in_valid_q && sample_enabled && !in_apply_pending_q;
-      beat_applied_q <= in_valid_q && in_applied_q;
+      beat_applied_q <= in_valid_q && (in_applied_q || in_restart_q);
+      beat_restart_q <= restart;
       over_range_q <= in_valid_q && sample_enabled && sample_over_range;
       missing_q <= in_valid_q && sample_enabled && sample_missing;
     end
@@ -226,8 +245,9 @@ module slk_conditioner
 
   // Carry the sample to the clock of its busy bit
   always_comb begin
-    evaluate = in_valid_q && !in_tick_q[0];
+    evaluate = in_valid_q && in_enable_q && !in_tick_q[0];
     carry_in.warmup_seed = warmup_seed;
+    carry_in.noise_clear = noise_clear;
     carry_in.sample = in_sample_q;
     carry_in.shift = in_shift_q;
     carry_in.window = in_window_q;
@@ -266,6 +286,7 @@ module slk_conditioner
       .rst_n(rst_n),
       .evaluate(evaluate_q[L_BUSY]),
       .warmup_seed(carry_q[L_BUSY].warmup_seed),
+      .noise_clear(carry_q[L_BUSY].noise_clear),
       .busy(tracker_busy),
       .sample(carry_q[L_BUSY].sample),
       .shift(carry_q[L_BUSY].shift),
@@ -281,10 +302,10 @@ module slk_conditioner
   slk_stuck_monitor u_stuck_monitor (
       .clk(clk),
       .rst_n(rst_n),
-      .sample_valid(in_valid_q),
+      .sample_valid(in_valid_q && in_enable_q),
+      .restart(restart),
       .code(in_code_q),
       .code_valid(in_code_valid_q),
-      .tick(in_tick_q),
       .clear_low(stuck_clear_low),
       .clear_high(stuck_clear_high),
       .stuck_low(stuck_low_q),
@@ -305,6 +326,7 @@ module slk_conditioner
   assign samples.enabled = beat_enabled_q;
   assign samples.arm_allowed = beat_arm_allowed_q;
   assign samples.applied = beat_applied_q;
+  assign samples.restart = beat_restart_q;
 
   assign baseline = beat_baseline_q;
   assign noise = beat_noise_q;

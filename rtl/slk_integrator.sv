@@ -167,18 +167,21 @@ module slk_integrator
     close_limit_q <= slk_tick_t'(gate_q) + slk_tick_t'(L_LOOK - 2);
   end
 
-  // Prefix sums of samples and bad samples
+  // Prefix sums of samples and bad samples. The sums pause while the beats stop,
+  // which no gate can see, so they are not cleared when the channel restarts.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       prefix_q <= '0;
       bad_count_q <= '0;
       word_valid_q <= 1'b0;
       word_tick_q <= '0;
-    end else if (samples.valid) begin
-      prefix_q <= prefix_q + PREFIX_W'(samples.sample);
-      bad_count_q <= bad_count_q + BAD_COUNT_W'(samples.bad);
-      word_valid_q <= 1'b1;
-      word_tick_q <= samples.tick;
+    end else begin
+      word_valid_q <= samples.valid;
+      if (samples.valid) begin
+        prefix_q <= prefix_q + PREFIX_W'(samples.sample);
+        bad_count_q <= bad_count_q + BAD_COUNT_W'(samples.bad);
+        word_tick_q <= samples.tick;
+      end
     end
   end
 

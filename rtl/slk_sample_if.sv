@@ -15,13 +15,14 @@ interface slk_sample_if;
   logic                enabled;
   logic                arm_allowed;
   logic                applied;
+  logic                restart;
 
   modport source(
       output valid, sample, bad, tick, now, warmup, baseline, noise, settled, fault,
-      enabled, arm_allowed, applied
+      enabled, arm_allowed, applied, restart
   );
   modport sink(
       input valid, sample, bad, tick, now, warmup, baseline, noise, settled, fault,
-      enabled, arm_allowed, applied
+      enabled, arm_allowed, applied, restart
   );
 endinterface

@@ -43,6 +43,22 @@ module slk_trigger
   localparam int unsigned REACH_W = GATE_W + 2;
   localparam int unsigned CAPTURE_DELAY = L_BASE - 1 - FRONT_STAGES;
 
+  // Carry the enable clock's marker to one stage ahead of the step
+  logic restart_q[1:FRONT_STAGES-1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int stage = 1; stage < FRONT_STAGES; stage++) begin
+        restart_q[stage] <= 1'b0;
+      end
+    end else begin
+      restart_q[1] <= samples.valid && samples.restart;
+      for (int stage = 2; stage < FRONT_STAGES; stage++) begin
+        restart_q[stage] <= restart_q[stage-1];
+      end
+    end
+  end
+
   // Delay the beat side band
   logic      valid_q      [1:FRONT_STAGES];
   logic      applied_q    [1:FRONT_STAGES];
@@ -147,6 +163,8 @@ module slk_trigger
 
   // Track the arm
   logic                        arm_q;
+  logic                        stale_arm_q;
+  logic                        arm_next;
   logic        [    AGE_W-1:0] age_q;
   logic                        found_q;
   logic                        below_q;
@@ -195,47 +213,64 @@ module slk_trigger
     decide_trigger = arm_q && !width_fail && found && ({1'b0, age_q} + (AGE_W + 1)'(1))
         >= (AGE_W + 1)'(min_width_q);
     decide_reject = arm_q && (width_fail || (!found && age_q == AGE_W'(CROSSING_SEARCH)));
+    arm_next = step_valid ? arm_start || (arm_q && !(decide_trigger || decide_reject)) : arm_q;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       arm_q <= 1'b0;
+      stale_arm_q <= 1'b0;
       age_q <= '0;
       found_q <= 1'b0;
       below_q <= 1'b0;
       holdoff_left_q <= '0;
       gate_arm_q <= '0;
       gate_left_q <= '0;
-    end else if (step_valid) begin
-      if (arm_start) begin
-        arm_q   <= 1'b1;
-        age_q   <= AGE_W'(1);
-        found_q <= 1'b0;
-        below_q <= !above_own;
-      end else if (arm_q) begin
-        arm_q   <= !(decide_trigger || decide_reject);
-        age_q   <= age_q + AGE_W'(1);
-        found_q <= found;
-        below_q <= !above;
+    end else begin
+      if (step_valid) begin
+        if (arm_start) begin
+          arm_q   <= 1'b1;
+          age_q   <= AGE_W'(1);
+          found_q <= 1'b0;
+          below_q <= !above_own;
+        end else if (arm_q) begin
+          arm_q   <= !(decide_trigger || decide_reject);
+          age_q   <= age_q + AGE_W'(1);
+          found_q <= found;
+          below_q <= !above;
+        end
+
+        if (decide_trigger && !stale_arm_q) begin
+          holdoff_left_q <= holdoff_q;
+        end else if (in_holdoff) begin
+          holdoff_left_q <= holdoff_left_q - HOLDOFF_W'(1);
+        end
+
+        if (crossing) begin
+          gate_arm_q <= gate_reach_q;
+        end else if (gate_arm_q != '0) begin
+          gate_arm_q <= gate_arm_q - GATE_W'(1);
+        end
+
+        // A later trigger always ends its gates later, so it overwrites the count
+        if (decide_trigger && !stale_arm_q) begin
+          gate_left_q <= crossing ? gate_reach_q : (gate_arm_q != '0 ? gate_arm_q - GATE_W'(1) : '0);
+        end else if (in_gate) begin
+          gate_left_q <= gate_left_q - GATE_W'(1);
+        end
+
+        if (decide_trigger || decide_reject) begin
+          stale_arm_q <= 1'b0;
+        end
       end
 
-      if (decide_trigger) begin
-        holdoff_left_q <= holdoff_q;
-      end else if (in_holdoff) begin
-        holdoff_left_q <= holdoff_left_q - HOLDOFF_W'(1);
-      end
-
-      if (crossing) begin
-        gate_arm_q <= gate_reach_q;
-      end else if (gate_arm_q != '0) begin
-        gate_arm_q <= gate_arm_q - GATE_W'(1);
-      end
-
-      // A later trigger always ends its gates later, so it overwrites the count
-      if (decide_trigger) begin
-        gate_left_q <= crossing ? gate_reach_q : (gate_arm_q != '0 ? gate_arm_q - GATE_W'(1) : '0);
-      end else if (in_gate) begin
-        gate_left_q <= gate_left_q - GATE_W'(1);
+      // Drop the hold-off and gates of earlier arms one clock ahead, so that the step of the
+      // enable clock's sample already sees them gone. An arm still in progress is finished but
+      // makes nothing busy from then on.
+      if (restart_q[FRONT_STAGES-1]) begin
+        holdoff_left_q <= '0;
+        gate_left_q <= '0;
+        stale_arm_q <= arm_next;
       end
     end
   end
@@ -271,8 +306,8 @@ module slk_trigger
       dead_strobe <= 1'b0;
     end else begin
       activity.valid <= step_valid;
-      activity.busy <= step_valid && (arm_start || arm_q || in_holdoff || in_gate);
-      activity.armed <= step_valid && (arm_start || arm_q);
+      activity.busy <= step_valid && (arm_start || (arm_q && !stale_arm_q) || in_holdoff || in_gate);
+      activity.armed <= step_valid && (arm_start || (arm_q && !stale_arm_q));
       activity.holdoff <= step_valid && in_holdoff;
       trigger_strobe <= step_valid && decide_trigger;
       rejected_strobe <= step_valid && decide_reject;

@@ -10,6 +10,7 @@ module slk_baseline_checker
     input logic                   one_evaluate,
     input logic                   two_evaluate,
     input logic                   two_seed,
+    input logic                   two_noise_clear,
     input logic                   two_busy,
     input logic                   two_inside,
     input logic [     BASE_W-1:0] baseline,
@@ -36,8 +37,13 @@ module slk_baseline_checker
       accumulator
   ) |-> $past(
       two_evaluate && !two_seed && !two_busy && two_inside
-  ))
-  else $error("baseline: noise changed without an evaluated quiet sample");
+  ) || (accumulator == '0 && $past(
+      two_evaluate && two_seed && two_noise_clear
+  )))
+  else $error("baseline: noise changed without an evaluated quiet sample or an enable seed");
+
+  assert property (@(posedge clk) disable iff (!rst_n) two_noise_clear |-> two_seed)
+  else $error("baseline: noise clear outside a seed");
 
   assert property (@(posedge clk) disable iff (!rst_n) excursion != $past(
       excursion
@@ -69,6 +75,7 @@ bind slk_baseline slk_baseline_checker #(
     .one_evaluate(one_evaluate_q),
     .two_evaluate(two_evaluate_q),
     .two_seed(two_seed_q),
+    .two_noise_clear(two_noise_clear_q),
     .two_busy(two_busy_q),
     .two_inside(two_inside_q),
     .baseline(baseline_q),

@@ -15,18 +15,26 @@ module slk_conditioner_checker
     input logic                     tracker_evaluate,
     input logic                     warmup_seed,
     input logic                     in_valid,
+    input logic                     in_enable,
+    input logic                     drained,
     input slk_tick_t                in_tick,
+    input logic                     stuck_window_end,
     input logic      [SAMPLE_W-1:0] stuck_low,
     input logic      [SAMPLE_W-1:0] stuck_high,
     input logic                     over_range,
     input logic                     missing
 );
 
-  localparam slk_tick_t WINDOW_LAST = '1;
+  // Beats in tick order, stopping only for an off channel with nothing in flight
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      in_valid
+  ) && !beat_valid |-> $past(
+      !in_enable && drained
+  ))
+  else $error("conditioner: beat stream stopped while the channel is on or busy");
 
-  // Beats in tick order, one per clock once started
-  assert property (@(posedge clk) disable iff (!rst_n) $past(beat_valid) |-> beat_valid)
-  else $error("conditioner: beat stream stopped");
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> $past(in_valid))
+  else $error("conditioner: beat without an input sample");
 
   assert property (@(posedge clk) disable iff (!rst_n) beat_valid && $past(
       beat_valid
@@ -71,7 +79,7 @@ module slk_conditioner_checker
   )) != '0 || (stuck_high & ~$past(
       stuck_high
   )) != '0 |-> $past(
-      in_valid && in_tick == WINDOW_LAST
+      stuck_window_end
   ))
   else $error("conditioner: stuck bit set outside a window end");
 
@@ -94,7 +102,10 @@ bind slk_conditioner slk_conditioner_checker u_checker (
     .tracker_evaluate(evaluate_q[L_BUSY]),
     .warmup_seed(warmup_seed),
     .in_valid(in_valid_q),
+    .in_enable(in_enable_q),
+    .drained(drained),
     .in_tick(in_tick_q),
+    .stuck_window_end(u_stuck_monitor.window_end),
     .stuck_low(stuck_low_q),
     .stuck_high(stuck_high_q),
     .over_range(over_range_q),

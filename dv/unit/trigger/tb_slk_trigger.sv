@@ -496,6 +496,7 @@ module tb_slk_trigger;
     samples.applied <= 1'b0;
     samples.arm_allowed <= 1'b0;
     samples.enabled <= 1'b0;
+    samples.restart <= 1'b0;
     repeat (RESET_CLOCKS) @(posedge clk);
     monitoring = 1'b1;
     rst_n <= 1'b1;
@@ -533,6 +534,7 @@ module tb_slk_trigger;
       samples.enabled <= 1'b1;
       samples.arm_allowed <= t < sample_count;
       samples.applied <= marked;
+      samples.restart <= t == 0;
       @(posedge clk);
       if (t > 0 && t % REPORT_EVERY == 0) begin
         $display("  %s: %0d samples, %0d decisions, %0d triggers", case_name, t, seen_kind.size(),
