@@ -1,4 +1,5 @@
 rtl/checkers/slk_baseline_checker.sv
+rtl/checkers/slk_channel_checker.sv
 rtl/checkers/slk_conditioner_checker.sv
 rtl/checkers/slk_counters_checker.sv
 rtl/checkers/slk_event_processor_checker.sv
