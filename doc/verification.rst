@@ -400,6 +400,15 @@ the reset. The long runs that measure the figures of merit are kept in
        pulse; the larger pulse's own mark, seen before the event opens, lies
        past the gate end and must not set ``PILEUP``
      - event flags by onset, mark history
+   * - ``top_disabled_channel``
+     - team 1, 2; Verilator 1, 2
+     - pulses on a channel that is off, which is then enabled under traffic
+       in an odd clock with a missing sample; a channel switched off with an
+       event held and an arm in progress, given new settings while off and
+       enabled again; a channel off for 40 clocks with an event held and for
+       4 clocks inside an arm; stuck bits found one window after an enable
+       clock, kept while off and cleared by the next one; a channel never on
+     - channel enable, quiet state of an off channel
    * - ``top_registers_netlist``
      - Icarus 1, run by ``make ci`` beside ``make test``
      - the register case on the netlist that Icarus reads

@@ -1061,6 +1061,130 @@ def case_short_gate_marks(seed):
     return case
 
 
+def case_disabled_channel(seed):
+    length = 82000
+    case = Case("disabled_channel", length, seed)
+    cmds = case.cmds
+    channels = (0, 1, 2, 3, 4)
+    quiet_windows = {2: [(19700, 20400)], 3: [(29600, 31100), (39700, 41500)]}
+
+    def keep(ch):
+        return lambda time: not any(low <= time <= high for low, high in quiet_windows.get(ch, []))
+
+    # Channel 3 holds off for 1,000 samples after each trigger, so it gets a quarter of the rate
+    for ch in channels:
+        rate = RATE_PER_SAMPLE / 4 if ch == 3 else RATE_PER_SAMPLE
+        case.stim.poisson(ch, 3000, length - 3000, rate, (100, 8000), keep=keep(ch))
+
+    # Stuck bits: found on channel 0 and later cleared by its enable clock, found on
+    # channel 1 one window after it is enabled, and never seen on channel 4
+    case.stim.lanes[0].stuck = (2, 1)
+    case.stim.lanes[1].stuck = (3, 0)
+    case.stim.lanes[4].stuck = (5, 1)
+
+    # Channel 3 arms for at least 15 samples and holds off for 1,000. Its enable clock inside
+    # an arm seeds the baseline on the pulse, so a short EXC_TIME re-seeds it within the warm-up.
+    long_arm = spec.default_config()
+    long_arm["rise"] = 15
+    long_arm["min_width"] = 15
+    long_arm["holdoff"] = 1000
+    long_arm["exc_time"] = 16
+    cmds.at(4)
+    case.configure(3, long_arm)
+    case.apply(0x8)
+    masks = []
+
+    def set_enable(clock, mask):
+        cmds.at(clock - 4).write(spec.REG_ENABLE, mask)
+        if cmds.clock != clock:
+            raise ValueError(f"ENABLE 0x{mask:x} takes effect in clock {cmds.clock}, not {clock}")
+        masks.append((clock, mask))
+
+    set_enable(48, 0b01101)
+    case.load_thresholds(channels)
+    case.swap()
+    cmds.write(spec.REG_CONTROL, 1)
+
+    # Channel 1 is off under traffic: its status stays at the reset values and nothing counts
+    cmds.at(8000)
+    cmds.read(spec.channel_address(1, spec.CH_BASELINE_STATUS), 0)
+    cmds.read(spec.channel_address(1, spec.CH_NOISE_STATUS), 0)
+    cmds.read(spec.channel_address(1, spec.CH_STUCK), 0)
+    cmds.read_log(spec.channel_address(1, spec.CH_CHANNEL_STATUS))
+    case.snapshot_reads((1,))
+
+    # Channel 1 enabled in an odd clock whose sample is missing
+    enabled_1 = 12001
+    case.stim.lanes[1].set_missing(enabled_1, 1)
+    set_enable(enabled_1, 0b01111)
+    cmds.at(enabled_1 + 100).read_log(spec.channel_address(1, spec.CH_CHANNEL_STATUS))
+    cmds.at(enabled_1 + 700).read_log(spec.channel_address(1, spec.CH_CHANNEL_STATUS))
+    cmds.read_log(spec.channel_address(1, spec.CH_BASELINE_STATUS))
+    cmds.read_log(spec.channel_address(1, spec.CH_NOISE_STATUS))
+
+    # Channel 2 switched off with one event held, an arm in progress and a later pulse in
+    # their gates, then given new settings while off and enabled again
+    off_2 = 20004
+    case.stim.pulse(2, off_2 - 50.4, 3000, gen.GAMMA)
+    case.stim.pulse(2, off_2 - 2.7, 2000, gen.NEUTRON)
+    case.stim.pulse(2, off_2 + 14.2, 1500, gen.GAMMA)
+    set_enable(off_2, 0b01011)
+    cmds.at(off_2 + 600)
+    cmds.read_log(spec.channel_address(2, spec.CH_BASELINE_STATUS))
+    cmds.read_log(spec.channel_address(2, spec.CH_CHANNEL_STATUS))
+    changed = spec.default_config()
+    changed["pre"] = 12
+    changed["holdoff"] = 300
+    changed["threshold"] = 70
+    cmds.at(21500)
+    case.configure(2, changed)
+    case.apply(0x4)
+    cmds.wait(40)
+    cmds.read(spec.REG_APPLY, 0)
+    cmds.read(spec.channel_address(2, spec.ACTIVE_OFFSET + 0x0C), spec.pack_channel_register(0x0C, changed))
+    cmds.read_log(spec.channel_address(2, spec.CH_BASELINE_STATUS))
+    cmds.read_log(spec.channel_address(2, spec.CH_CHANNEL_STATUS))
+    set_enable(23000, 0b01111)
+
+    # Channel 3 switched off for 40 clocks while an event is held: the enable clock ends the
+    # hold-off of the earlier trigger, so the pulse after the warm-up triggers
+    case.stim.pulse(3, 29900.4, 3000, gen.NEUTRON)
+    set_enable(30004, 0b00111)
+    set_enable(30044, 0b01111)
+    case.stim.pulse(3, 30700.6, 3000, gen.NEUTRON)
+
+    # Channel 3 switched off for 4 clocks inside an arm: the trigger falls after the enable
+    # clock but starts no hold-off, so the first pulse after the warm-up triggers
+    case.stim.pulse(3, 39998.3, 4000, gen.NEUTRON)
+    set_enable(40004, 0b00111)
+    set_enable(40008, 0b01111)
+    case.stim.pulse(3, 40700.5, 3000, gen.NEUTRON)
+    case.stim.pulse(3, 41200.5, 3000, gen.NEUTRON)
+
+    # Channel 0 finds its stuck bit 65,536 clocks after its enable clock, keeps it while
+    # off and loses it at the next enable clock
+    cmds.at(68000).read_log(spec.channel_address(0, spec.CH_STUCK))
+    set_enable(70004, 0b01110)
+    cmds.at(70800).read_log(spec.channel_address(0, spec.CH_STUCK))
+    cmds.read_log(spec.channel_address(0, spec.CH_NOISE_STATUS))
+    set_enable(72000, 0b01111)
+    cmds.at(72100).read_log(spec.channel_address(0, spec.CH_STUCK))
+
+    # Channel 1's first window ends 65,536 clocks after its enable clock
+    window_end = enabled_1 + spec.STUCK_WINDOW - 1
+    cmds.at(window_end - 60).read_log(spec.channel_address(1, spec.CH_STUCK))
+    cmds.at(window_end + 30).read_log(spec.channel_address(1, spec.CH_STUCK))
+
+    # Channel 4 was never on
+    cmds.at(length - 2000)
+    cmds.read(spec.channel_address(4, spec.CH_BASELINE_STATUS), 0)
+    cmds.read(spec.channel_address(4, spec.CH_NOISE_STATUS), 0)
+    cmds.read(spec.channel_address(4, spec.CH_STUCK), 0)
+    case.finish(channels, length - 1500)
+    case.meta["enable_changes"] = masks
+    return case
+
+
 CASES = {
     "basic": case_basic, "rate": case_rate, "stall": case_stall,
     "pileup_pairs": case_pileup_pairs, "pileup_single": case_pileup_single,
@@ -1074,7 +1198,7 @@ CASES = {
     "pileup_shapes": case_pileup_shapes, "polarity_live": case_polarity_live,
     "slow_tail_rate": case_slow_tail_rate, "dc_step": case_dc_step, "apply_busy": case_apply_busy,
     "snapshot_clear": case_snapshot_clear, "short_gate_marks": case_short_gate_marks,
-    "registers": case_registers,
+    "registers": case_registers, "disabled_channel": case_disabled_channel,
 }
 MEASUREMENT_CASES = ("pileup_pairs", "pileup_single", "timing", "class_agreement")
 
