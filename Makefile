@@ -96,6 +96,8 @@ test_sources = $(call list_sources,$(MODEL_LIST) $($(1)_FILES))
 uniq = $(if $(1),$(firstword $(1)) $(call uniq,$(filter-out $(firstword $(1)),$(1))))
 check_sources = $(filter-out $(call test_sources,$(1)),$(call uniq,$(call list_sources,$(call test_checks,$(1)))))
 test_defines = $($(1)_DEFINES)
+# Icarus image of a test, its own unless the test names a shared one in name_VVP
+icarus_image = $(or $($(1)_VVP),$(BUILD)/test/$(1)/icarus/sim.vvp)
 verilator_deps = $(MODEL_LIST) $($(1)_FILES) $(call test_checks,$(1)) $(call test_sources,$(1)) \
 	$(call check_sources,$(1)) $(LINT_WAIVERS)
 
@@ -128,7 +130,7 @@ $(BUILD)/test/$(1)/verilator/obj/sim: $(call verilator_deps,$(1))
 	  -f $(MODEL_LIST) $(call file_args,$($(1)_FILES)) $(call check_sources,$(1)) \
 	  > $$(@D)/build.log 2>&1 || { tail -40 $$(@D)/build.log; exit 1; }
 
-$(BUILD)/test/$(1)/icarus/sim.vvp: $(MODEL_LIST) $($(1)_FILES) $(call test_sources,$(1))
+$(if $($(1)_VVP),,$(call icarus_image,$(1))): $(MODEL_LIST) $($(1)_FILES) $(call test_sources,$(1))
 	@echo "build: $(1) icarus"
 	@mkdir -p $$(@D)
 	@$(ICARUS) -o $$@ -s $($(1)_TOP) $(addprefix -D,$(call test_defines,$(1))) \
@@ -168,10 +170,10 @@ run-$(1)-verilator-$(2): $(BUILD)/test/$(1)/verilator/obj/sim $($(1)_PRE)
 	  2>&1 | tee $$$$dir/run.log || status=$$$$?; \
 	$$(call judge,$$$$dir,$(1) verilator seed $(2))
 
-run-$(1)-icarus-$(2): $(BUILD)/test/$(1)/icarus/sim.vvp $($(1)_PRE)
+run-$(1)-icarus-$(2): $(call icarus_image,$(1)) $($(1)_PRE)
 	@echo "run: $(1) icarus seed $(2)"
 	@dir=$(BUILD)/test/$(1)/icarus/$(2); rm -rf $$$$dir; mkdir -p $$$$dir; status=0; \
-	vvp -n $(BUILD)/test/$(1)/icarus/sim.vvp +seed=$(2) $($(1)_ARGS) 2>&1 | tee $$$$dir/run.log || status=$$$$?; \
+	vvp -n $(call icarus_image,$(1)) +seed=$(2) $($(1)_ARGS) 2>&1 | tee $$$$dir/run.log || status=$$$$?; \
 	$$(call judge,$$$$dir,$(1) icarus seed $(2))
 
 .PHONY: run-$(1)-team-$(2) run-$(1)-verilator-$(2) run-$(1)-icarus-$(2)

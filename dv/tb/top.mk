@@ -79,6 +79,7 @@ ICARUS_TESTS += top_$(1)_netlist
 top_$(1)_netlist_CASE := $(1)
 top_$(1)_netlist_TOP := slk_tb_top
 top_$(1)_netlist_FILES := dv/tb/slk_tb_netlist.f dv/tb/slk_tb_top.f
+top_$(1)_netlist_VVP := $(TOP_NETLIST_IMAGE)
 top_$(1)_netlist_SEEDS := 1
 top_$(1)_netlist_SIMS :=
 top_$(1)_netlist_PRE := $(TOP_CASES)/$(1)/cmds.txt
@@ -86,6 +87,7 @@ top_$(1)_netlist_ARGS := +case=$(TOP_CASES)/$(1) +out=$$$$$$$$dir +max_clocks=$(
 endef
 
 ICARUS_TESTS :=
+TOP_NETLIST_IMAGE := build/top/icarus/sim.vvp
 $(foreach entry,$(TOP_DIRECTED),$(eval $(call top_netlist_test,$(call top_field,$(entry),1),$(call top_field,$(entry),4))))
 
 # Case files from the Python model
@@ -105,6 +107,14 @@ $(TOP_NETLIST): $(DESIGN_FILES) $(MODEL_FILES)
 	  proc; opt; wreduce; opt_clean; bwmuxmap; bmuxmap; demuxmap; rename slk_top slk_top_netlist; \
 	  write_verilog -noattr $@.tmp" > /dev/null || { tail -20 $(@D)/yosys.log; exit 1; }
 	@mv $@.tmp $@
+
+# One Icarus image serves every netlist case
+$(TOP_NETLIST_IMAGE): $(TOP_NETLIST) $(MODEL_LIST) dv/tb/slk_tb_netlist.f dv/tb/slk_tb_top.f \
+    $(call list_sources,dv/tb/slk_tb_netlist.f dv/tb/slk_tb_top.f)
+	@echo "build: netlist testbench icarus"
+	@$(ICARUS) -o $@ -s slk_tb_top -f $(MODEL_LIST) -f dv/tb/slk_tb_netlist.f -f dv/tb/slk_tb_top.f \
+	  2>&1 | tee $(@D)/build.log
+	@! grep -q -i error $(@D)/build.log
 
 # Compare the logs of a run with the model
 # $(1) test, $(2) simulator, $(3) seed
