@@ -171,3 +171,92 @@ Second review
      - Idle also requires that no trigger is on its way to the integrator,
        and a pending ``APPLY`` blocks new arms until the copy is made.
      - ``top_apply_busy`` (old settings for an arm or trigger under way, copy waits), ``top_apply_edge``, ``trigger`` (``settings`` case)
+
+Multiplicity analyzer review
+----------------------------
+
+The plan of the multiplicity analyzer was reviewed in the same way before its
+RTL was written. Analyzer tests run with ``make test-analyzer_<case>``, the
+system test with ``make test-system_correlated``, and the analyzer's
+measurements with ``make measure-analyzer_<case>``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M1
+     - Time kept in 38 bits, a serial range of 2\ :sup:`37` units (4.3 s).
+       In a 600 s assay the anchor test calls an event at 5.0 s earlier than
+       the anchor, so about half the triggers go uncounted with no status.
+       After a 5 s pause upstream, new records read as order errors and taps
+       stop on events from before the gap, pinning the history.
+     - high
+     - The order check and the anchor test compare the full 70-bit time.
+       ``WARM`` stays set until the anchor moves. An event after a gap of
+       2\ :sup:`22` units or more carries a break bit, engines never compare
+       across a break, and taps step past events before a break without
+       comparing.
+     - ``analyzer_m1_time_range`` (traffic past 2\ :sup:`37` units, a gap of
+       5 s worth of units, gaps just below and at 2\ :sup:`22` units, every
+       counter and bin against the model)
+   * - M2
+     - Two triggers with equal or close times move no tap and finish in
+       consecutive clocks, but a one-port histogram takes one increment per
+       two clocks. Increments are lost and the histograms no longer sum to
+       ``TRIGGERS``.
+     - high
+     - Every histogram sits on a one-read one-write register file with one
+       increment per clock and forwarding. The gate engine hands its results
+       over a valid/ready handshake and stalls.
+     - ``analyzer_m2_equal_times`` (runs of 3 to 40 equal times and pairs
+       half a sample apart), ``analyzer_histogram`` (increments every clock
+       to one word), the conservation check of every analyzer case
+   * - M3
+     - ``TREADY`` always high beside a readout that is ready half the time. A
+       beat held for two clocks is taken twice, the record becomes a framing
+       error and about half of all records are lost.
+     - high
+     - The specification gives the broadcast connection, in which the
+       analyzer's ``TVALID`` is the discriminator's ``TVALID`` AND the
+       readout's ``TREADY``.
+     - ``system_correlated`` (random readout back-pressure, analyzer counts
+       against the model run on the records the readout received)
+   * - M4
+     - ``ROSSI_SHIFT`` = 8 at 16 Mcps gives 32 hits per trigger against 31
+       clocks per event, so the Rossi backlog grows until the history drops.
+       An APB read of a Rossi bin that waits for a free RAM slot holds
+       ``PREADY`` low for milliseconds.
+     - high
+     - ``ROSSI_SHIFT`` is limited to 0 to 6 (a window of up to 512 samples).
+       A pending host read takes the next read slot of the histogram RAM, so
+       every histogram access completes with exactly four wait states.
+     - ``analyzer_rate`` (16 Mcps with ``ROSSI_SHIFT`` = 6 and the 512-record
+       burst, no drop), ``analyzer_m4_histogram_reads`` (reads of every
+       histogram under full traffic, wait states counted)
+   * - M5
+     - The discriminator's after-loss flag rides on the channel's next
+       record, which may be a gamma that the class mask rejects. A lost
+       neutron goes unnoticed and counted triggers see a broken history.
+     - medium
+     - After-loss is tested on every framed record of a masked-in channel
+       before selection. It counts in ``UPSTREAM_LOSS``, sets ``LOST`` and
+       moves the anchor.
+     - ``analyzer_m5_after_loss`` (after-loss on a selected, an unselected
+       and a masked-out record, counted triggers waiting for the new
+       look-back)
+   * - M6
+     - The history fills with the A gate of the last trigger. Every new event
+       is then dropped, and with no new trigger the taps never move, so the
+       history stays full until ``ENABLE`` is cleared.
+     - high
+     - After a history drop or an upstream loss the gate engine finishes the
+       triggers stored before the loss and then lets its taps pass every
+       entry stored before it. Counted triggers never reach back past the
+       anchor, so no count changes.
+     - ``analyzer_history_full`` (a stream that outruns the engines, then
+       normal traffic that is counted again)
