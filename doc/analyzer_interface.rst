@@ -291,6 +291,13 @@ the R+A histogram, one to bin min(*A*\ :sub:`j`, 255) of the A histogram, and
 *RA*\ :sub:`j` and *A*\ :sub:`j` to the 64-bit sums ``SUM_RA`` and ``SUM_A``.
 Uncounted triggers change no histogram or sum.
 
+After a history drop or an upstream loss, once the triggers stored before it
+are finished, the gate engine releases every event stored before the loss.
+The gates of a counted trigger never reach back to the anchor, so no count
+changes. Without the release, a history filled by the A gate of a single
+trigger would stay full, because no further event could be stored to move
+the gate edges on.
+
 Rossi-alpha
 -----------
 

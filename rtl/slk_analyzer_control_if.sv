@@ -32,6 +32,6 @@ interface slk_analyzer_control_if;
       output input_strobe, warm, lost, input_busy
   );
   modport history(input enable);
-  modport gates(input enable, config_active, output gate_done, gate_result);
+  modport gates(input enable, config_active, input_strobe, lost, output gate_done, gate_result);
   modport rossi(input enable, config_active, output rossi_pair, rossi_truncated, rossi_done);
 endinterface
