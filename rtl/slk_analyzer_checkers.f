@@ -1,1 +1,2 @@
 rtl/checkers/slk_analyzer_gates_checker.sv
+rtl/checkers/slk_analyzer_rossi_checker.sv

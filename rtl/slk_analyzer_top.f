@@ -5,3 +5,4 @@ rtl/slk_analyzer_increment_if.sv
 rtl/slk_analyzer_host_if.sv
 rtl/slk_analyzer_control_if.sv
 rtl/slk_analyzer_gates.sv
+rtl/slk_analyzer_rossi.sv
