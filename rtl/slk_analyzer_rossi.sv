@@ -14,59 +14,65 @@ module slk_analyzer_rossi
 );
 
   localparam int unsigned KEEP_W = ROSSI_BIN_W + ROSSI_SHIFT_MAX;
+  localparam int unsigned DIFFERENCE_W = BREAK_GAP_LOG2 + $clog2(ROSSI_WINDOW) + 1;
+
+  typedef logic [DIFFERENCE_W-1:0] difference_t;
 
   typedef logic [ROSSI_WINDOW-1:0] slot_mask_t;
 
   // Bin width and window reach
-  logic             [ROSSI_SHIFT_W-1:0] shift_q;
-  slk_stored_time_t                     reach_mask_q;
+  logic        [ROSSI_SHIFT_W-1:0] shift_q;
+  difference_t                     reach_q;
 
   always_ff @(posedge clk) begin
     if (control.config_active.rossi_shift > ROSSI_SHIFT_W'(ROSSI_SHIFT_MAX)) begin
       shift_q <= ROSSI_SHIFT_W'(ROSSI_SHIFT_MAX);
-      reach_mask_q <= '1 << (ROSSI_BIN_W + ROSSI_SHIFT_MAX);
+      reach_q <= difference_t'(1) << (ROSSI_BIN_W + ROSSI_SHIFT_MAX);
     end else begin
       shift_q <= control.config_active.rossi_shift;
-      reach_mask_q <= '1 << (ROSSI_BIN_W + 32'(control.config_active.rossi_shift));
+      reach_q <= difference_t'(1) << (ROSSI_BIN_W + 32'(control.config_active.rossi_shift));
     end
   end
 
   // Trigger stage
-  logic                                                 trigger_valid_q;
-  logic                                                 trigger_break_q;
-  logic                                                 trigger_counted_q;
-  slk_stored_time_t                                     trigger_time_q;
+  logic                                            trigger_valid_q;
+  logic                                            trigger_break_q;
+  logic                                            trigger_counted_q;
+  difference_t                                     trigger_time_q;
 
-  // Window, newest in slot 0
-  slk_stored_time_t [ROSSI_WINDOW-1:0]                  window_time_q;
-  slot_mask_t                                           window_valid_q;
+  // Window of reach limits, newest in slot 0
+  difference_t [ROSSI_WINDOW-1:0]                  window_limit_q;
+  slot_mask_t                                      window_valid_q;
 
   // Hits of the trigger being sent
-  logic                                                 hits_valid_q;
-  logic                                                 hits_counted_q;
-  logic                                                 hits_truncated_q;
-  slot_mask_t                                           hit_q;
-  logic             [ROSSI_WINDOW-1:0][ROSSI_BIN_W-1:0] bin_q;
+  logic                                            hits_valid_q;
+  logic                                            hits_counted_q;
+  logic                                            hits_truncated_q;
+  slot_mask_t                                      hit_q;
+  logic        [ROSSI_WINDOW-1:0][ROSSI_BIN_W-1:0] bin_q;
 
-  slk_stored_time_t [ROSSI_WINDOW-1:0]                  difference;
-  logic             [ROSSI_WINDOW-1:0][     KEEP_W-1:0] kept;
-  slot_mask_t                                           hit_d;
-  logic             [ROSSI_WINDOW-1:0][ROSSI_BIN_W-1:0] bin_d;
-  slot_mask_t                                           lowest;
-  slot_mask_t                                           remaining;
-  logic                                                 fire;
-  logic                                                 hits_finish;
-  logic                                                 advance;
-  logic                                                 take;
+  difference_t [ROSSI_WINDOW-1:0]                  difference;
+  logic        [ROSSI_WINDOW-1:0][     KEEP_W-1:0] kept;
+  slot_mask_t                                      hit_d;
+  logic        [ROSSI_WINDOW-1:0][ROSSI_BIN_W-1:0] bin_d;
+  slot_mask_t                                      lowest;
+  slot_mask_t                                      remaining;
+  logic                                            fire;
+  logic                                            hits_finish;
+  logic                                            advance;
+  logic                                            take;
 
   // Form every difference at once
-  // A break trigger sees an empty window, so it has no hits of its own.
+  // The window keeps each event's time plus the reach, so a hit is the sign
+  // of one subtract and its bin the low bits, the reach being a whole number
+  // of 512 bins. Every gap inside the window is below the break gap, so the
+  // subtract is exact on DIFFERENCE_W bits. A break trigger sees an empty
+  // window and has no hits.
   always_comb begin
     for (int slot = 0; slot < ROSSI_WINDOW; slot++) begin
-      difference[slot] = trigger_time_q - window_time_q[slot];
+      difference[slot] = trigger_time_q - window_limit_q[slot];
       kept[slot] = difference[slot][KEEP_W-1:0];
-      hit_d[slot] = window_valid_q[slot] && !trigger_break_q
-          && (difference[slot] & reach_mask_q) == '0;
+      hit_d[slot] = window_valid_q[slot] && !trigger_break_q && difference[slot][DIFFERENCE_W-1];
       bin_d[slot] = ROSSI_BIN_W'(kept[slot] >> shift_q);
     end
   end
@@ -126,10 +132,10 @@ module slk_analyzer_rossi
     if (take) begin
       trigger_break_q <= trigger.entry.break_mark;
       trigger_counted_q <= trigger.entry.counted;
-      trigger_time_q <= trigger.entry.time_units;
+      trigger_time_q <= trigger.entry.time_units[DIFFERENCE_W-1:0];
     end
     if (advance) begin
-      window_time_q <= {window_time_q[ROSSI_WINDOW-2:0], trigger_time_q};
+      window_limit_q <= {window_limit_q[ROSSI_WINDOW-2:0], trigger_time_q + reach_q};
       bin_q <= bin_d;
     end
   end
