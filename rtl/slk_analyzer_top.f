@@ -1,6 +1,8 @@
+rtl/slk_pkg.sv
 rtl/slk_analyzer_pkg.sv
 rtl/slk_analyzer_event_if.sv
 rtl/slk_analyzer_read_if.sv
 rtl/slk_analyzer_increment_if.sv
 rtl/slk_analyzer_host_if.sv
 rtl/slk_analyzer_control_if.sv
+rtl/slk_analyzer_input.sv

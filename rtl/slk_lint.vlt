@@ -9,3 +9,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/slk_pkg.sv" -match "*'bits'*"
 // A unit linted as a top leaves the inputs of its sink interfaces open. The
 // elaboration check of synthesis still refuses any undriven interface signal.
 lint_off -rule UNDRIVEN -file "*/slk_*_if.sv"
+
+// The analyzer package serves every analyzer unit, so a unit alone leaves some constants unread
+lint_off -rule UNUSEDPARAM -file "*/slk_analyzer_pkg.sv"
