@@ -1,1 +1,2 @@
 rtl/checkers/slk_analyzer_input_checker.sv
+rtl/checkers/slk_analyzer_registers_checker.sv

@@ -6,3 +6,5 @@ rtl/slk_analyzer_increment_if.sv
 rtl/slk_analyzer_host_if.sv
 rtl/slk_analyzer_control_if.sv
 rtl/slk_analyzer_input.sv
+rtl/slk_analyzer_counters.sv
+rtl/slk_analyzer_registers.sv

@@ -1,0 +1,76 @@
+// Analyzer counter bank
+
+module slk_analyzer_counters
+  import slk_analyzer_pkg::*;
+#(
+    parameter int unsigned INCREMENT_W = MULTIPLICITY_W,
+    localparam int unsigned INDEX_W = 4
+) (
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic [COUNTER_COUNT-1:0][INCREMENT_W-1:0] increment,
+    input  logic                                      clear,
+    input  logic [      INDEX_W-1:0]                  read_index,
+    output logic [             31:0]                  read_low,
+    output logic [             31:0]                  read_high
+);
+
+  localparam int unsigned HALF_W = COUNTER_W / 2;
+
+  // Refuse a bank that the index cannot reach
+  if (COUNTER_COUNT > (1 << INDEX_W) || INCREMENT_W >= HALF_W) begin : gen_bad_size
+    $fatal(1, "slk_analyzer_counters: too many counters or too wide an increment");
+  end
+
+  // Each counter is two halves with a carry flop between them
+  logic [COUNTER_COUNT-1:0][HALF_W-1:0] low_q;
+  logic [COUNTER_COUNT-1:0]             carry_q;
+  logic [COUNTER_COUNT-1:0][HALF_W-1:0] high_q;
+  logic [COUNTER_COUNT-1:0][HALF_W-1:0] low_sum;
+  logic [COUNTER_COUNT-1:0]             low_carry;
+  logic [       HALF_W-1:0]             selected_high;
+  logic                                 selected_carry;
+
+  // Add the increments
+  always_comb begin
+    for (int index = 0; index < COUNTER_COUNT; index++) begin
+      {low_carry[index], low_sum[index]} = {1'b0, low_q[index]} + (HALF_W + 1)'(increment[index]);
+    end
+  end
+
+  // Count, or load the increment of the clearing clock
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      low_q   <= '0;
+      carry_q <= '0;
+      high_q  <= '0;
+    end else begin
+      for (int index = 0; index < COUNTER_COUNT; index++) begin
+        if (clear) begin
+          low_q[index]   <= HALF_W'(increment[index]);
+          carry_q[index] <= 1'b0;
+          high_q[index]  <= '0;
+        end else begin
+          low_q[index]   <= low_sum[index];
+          carry_q[index] <= low_carry[index];
+          high_q[index]  <= high_q[index] + HALF_W'(carry_q[index]);
+        end
+      end
+    end
+  end
+
+  // Read one counter
+  // The carry still in flight belongs to the count, so the high half is read with it added.
+  always_comb begin
+    read_low = '0;
+    selected_high = '0;
+    selected_carry = 1'b0;
+    if (read_index < INDEX_W'(COUNTER_COUNT)) begin
+      read_low = low_q[read_index];
+      selected_high = high_q[read_index];
+      selected_carry = carry_q[read_index];
+    end
+    read_high = selected_high + HALF_W'(selected_carry);
+  end
+
+endmodule
