@@ -202,7 +202,7 @@ formal:
 ASAP7 := $(or $(FLOW_HOME),/opt/orfs/flow)/platforms/asap7
 CELL_LIBS := $(foreach kind,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
 	OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz,$(ASAP7)/lib/NLDM/asap7sc7p5t_$(kind))
-MACRO_CELLS := fakeram7_256x32 fakeregfile_128x64
+MACRO_CELLS := fakeram7_256x32 fakeram7_2048x39 fakeregfile_128x64
 # The macro libraries count in nanoseconds, so they come after the cells that set picoseconds
 SYNTH_LIBS := $(CELL_LIBS) $(foreach macro,$(MACRO_CELLS),$(ASAP7)/lib/NLDM/$(macro).lib)
 SYNTH_LEFS := $(ASAP7)/lef/asap7_tech_1x_201209.lef $(ASAP7)/lef/asap7sc7p5t_28_R_1x_220121a.lef \

@@ -15,12 +15,15 @@ module slk_ram_sp #(
     output logic [    WIDTH-1:0] read_data
 );
 
-  localparam int unsigned MACRO_DEPTH = 256;
-  localparam int unsigned MACRO_WIDTH = 32;
+  localparam int unsigned SMALL_DEPTH = 256;
+  localparam int unsigned SMALL_WIDTH = 32;
+  localparam int unsigned LARGE_DEPTH = 2048;
+  localparam int unsigned LARGE_WIDTH = 39;
 
-  // Refuse sizes the macro cannot hold
-  if (DEPTH < 2 || DEPTH > MACRO_DEPTH || WIDTH != MACRO_WIDTH) begin : gen_bad_size
-    $fatal(1, "slk_ram_sp: DEPTH must be 2 to 256 and WIDTH must be 32");
+  // Refuse sizes no macro can hold
+  if (DEPTH < 2 || !((WIDTH == SMALL_WIDTH && DEPTH <= SMALL_DEPTH)
+      || (WIDTH == LARGE_WIDTH && DEPTH <= LARGE_DEPTH))) begin : gen_bad_size
+    $fatal(1, "slk_ram_sp: DEPTH must be 2 to 256 with WIDTH 32, or 2 to 2048 with WIDTH 39");
   end
 
 `ifdef SLK_BEHAVIORAL_RAM
@@ -38,24 +41,45 @@ module slk_ram_sp #(
 
 `else
 
-  localparam int unsigned MACRO_ADDRESS_W = 8;
+  if (WIDTH == SMALL_WIDTH) begin : gen_256x32
+    localparam int unsigned MACRO_ADDRESS_W = 8;
 
-  logic [MACRO_ADDRESS_W-1:0] macro_address;
+    logic [MACRO_ADDRESS_W-1:0] macro_address;
 
-  // Pad the address to the macro width
-  always_comb begin
-    macro_address = '0;
-    macro_address[ADDRESS_W-1:0] = address;
+    // Pad the address to the macro width
+    always_comb begin
+      macro_address = '0;
+      macro_address[ADDRESS_W-1:0] = address;
+    end
+
+    fakeram7_256x32 u_macro (
+        .clk(clk),
+        .ce_in(enable),
+        .we_in(write),
+        .addr_in(macro_address),
+        .wd_in(write_data),
+        .rd_out(read_data)
+    );
+  end else begin : gen_2048x39
+    localparam int unsigned MACRO_ADDRESS_W = 11;
+
+    logic [MACRO_ADDRESS_W-1:0] macro_address;
+
+    // Pad the address to the macro width
+    always_comb begin
+      macro_address = '0;
+      macro_address[ADDRESS_W-1:0] = address;
+    end
+
+    fakeram7_2048x39 u_macro (
+        .clk(clk),
+        .ce_in(enable),
+        .we_in(write),
+        .addr_in(macro_address),
+        .wd_in(write_data),
+        .rd_out(read_data)
+    );
   end
-
-  fakeram7_256x32 u_macro (
-      .clk(clk),
-      .ce_in(enable),
-      .we_in(write),
-      .addr_in(macro_address),
-      .wd_in(write_data),
-      .rd_out(read_data)
-  );
 
 `endif
 
