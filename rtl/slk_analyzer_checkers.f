@@ -1,0 +1,1 @@
+rtl/checkers/slk_analyzer_history_checker.sv

@@ -1,0 +1,190 @@
+// Event history checker
+
+module slk_analyzer_history_checker
+  import slk_analyzer_pkg::*;
+#(
+    parameter int unsigned BUFFERED_W = 2
+) (
+    input logic                                                  clk,
+    input logic                                                  rst_n,
+    input logic                                                  enable,
+    input logic                                                  event_valid,
+    input slk_history_entry_t                                    event_entry,
+    input logic                                                  full,
+    input logic                                                  write,
+    input slk_history_ptr_t                                      write_ptr,
+    input logic               [READER_COUNT-1:0]                 grant,
+    input logic               [READER_COUNT-1:0]                 read_valid,
+    input logic               [READER_COUNT-1:0]                 read_ready,
+    input slk_history_entry_t [READER_COUNT-1:0]                 read_entry,
+    input slk_history_ptr_t   [READER_COUNT-1:0]                 read_index,
+    input slk_history_ptr_t   [READER_COUNT-1:0]                 pop_ptr,
+    input slk_history_ptr_t   [READER_COUNT-1:0]                 fetch_ptr,
+    input slk_history_ptr_t   [READER_COUNT-1:0]                 backlog,
+    input logic               [READER_COUNT-1:0][BUFFERED_W-1:0] buffered,
+    input logic               [READER_COUNT-1:0]                 returning
+);
+
+  localparam int unsigned TALLY_W = 32;
+
+  typedef logic [TALLY_W-1:0] tally_t;
+
+  // Observed history
+  slk_history_entry_t                    shadow       [HISTORY_DEPTH];
+  tally_t                                writes_q;
+  tally_t             [READER_COUNT-1:0] pops_q;
+  logic                                  enabled_q;
+  logic               [READER_COUNT-1:0] held_q;
+  slk_history_entry_t [READER_COUNT-1:0] held_entry_q;
+  slk_history_ptr_t   [READER_COUNT-1:0] held_index_q;
+
+  always_ff @(posedge clk) begin
+    if (write) begin
+      shadow[write_ptr[HISTORY_ADDR_W-1:0]] <= event_entry;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !enable) begin
+      writes_q <= '0;
+      pops_q   <= '0;
+      held_q   <= '0;
+    end else begin
+      writes_q <= writes_q + TALLY_W'(write);
+      for (int reader = 0; reader < READER_COUNT; reader++) begin
+        pops_q[reader] <= pops_q[reader] + TALLY_W'(read_valid[reader] && read_ready[reader]);
+      end
+      held_q <= read_valid & ~read_ready;
+    end
+    enabled_q <= rst_n && enable;
+    held_entry_q <= read_entry;
+    held_index_q <= read_index;
+  end
+
+  // Judge every reader
+  logic [READER_COUNT-1:0] passed_write;
+  logic [READER_COUNT-1:0] overwrite_risk;
+  logic [READER_COUNT-1:0] backlog_wrong;
+  logic [READER_COUNT-1:0] overflow;
+  logic [READER_COUNT-1:0] grant_wrong;
+  logic [READER_COUNT-1:0] unwritten;
+  logic [READER_COUNT-1:0] out_of_order;
+  logic [READER_COUNT-1:0] entry_wrong;
+  logic [READER_COUNT-1:0] unstable;
+  logic [READER_COUNT-1:0] position_left;
+  logic                    any_full;
+
+  always_comb begin
+    any_full = 1'b0;
+    for (int reader = 0; reader < READER_COUNT; reader++) begin
+      slk_history_ptr_t written;
+      slk_history_ptr_t reserved;
+      slk_history_ptr_t unfetched;
+      logic pop;
+
+      written = write_ptr - pop_ptr[reader];
+      reserved = fetch_ptr[reader] - pop_ptr[reader];
+      unfetched = write_ptr - fetch_ptr[reader];
+      pop = read_valid[reader] && read_ready[reader];
+      any_full = any_full || written >= HISTORY_PTR_W'(HISTORY_DEPTH);
+
+      passed_write[reader] = reserved > written || unfetched > written;
+      overwrite_risk[reader] = written > HISTORY_PTR_W'(HISTORY_DEPTH);
+      backlog_wrong[reader] = backlog[reader] != written;
+      overflow[reader] = {1'b0, buffered[reader]} + (BUFFERED_W + 1)'(returning[reader])
+          > (BUFFERED_W + 1)'(PREFETCH_DEPTH)
+          || reserved != HISTORY_PTR_W'(buffered[reader]) + HISTORY_PTR_W'(returning[reader]);
+      grant_wrong[reader] = grant[reader] && (write || unfetched == '0
+          || {1'b0, buffered[reader]} + (BUFFERED_W + 1)'(returning[reader])
+          >= (BUFFERED_W + 1)'(PREFETCH_DEPTH));
+      unwritten[reader] = pop && pops_q[reader] >= writes_q;
+      out_of_order[reader] = pop && read_index[reader] != pops_q[reader][HISTORY_PTR_W-1:0];
+      entry_wrong[reader] = pop && read_entry[reader] != shadow[read_index[reader][HISTORY_ADDR_W-1:0]];
+      unstable[reader] = held_q[reader] && enable && (!read_valid[reader]
+          || read_entry[reader] != held_entry_q[reader]
+          || read_index[reader] != held_index_q[reader]);
+      position_left[reader] = pop_ptr[reader] != '0 || fetch_ptr[reader] != '0
+          || buffered[reader] != '0 || returning[reader];
+    end
+  end
+
+  // Known control after reset
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {full, read_valid, grant, write}
+  ))
+  else $error("history: unknown full, valid, grant or write");
+
+  // Write side
+  assert property (@(posedge clk) disable iff (!rst_n) !(event_valid && full))
+  else $error("history: write while full");
+
+  assert property (@(posedge clk) disable iff (!rst_n) full == (enable && any_full))
+  else $error("history: full is %0d with the oldest reader %0d entries back", full, any_full);
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({write, grant}))
+  else $error("history: more than one RAM access, write %0d grant %b", write, grant);
+
+  assert property (@(posedge clk) disable iff (!rst_n) writes_q[HISTORY_PTR_W-1:0] == write_ptr)
+  else $error("history: write position %0d after %0d writes", write_ptr, writes_q);
+
+  // Reader positions
+  assert property (@(posedge clk) disable iff (!rst_n) passed_write == '0)
+  else $error("history: readers %b passed the write position", passed_write);
+
+  assert property (@(posedge clk) disable iff (!rst_n) overwrite_risk == '0)
+  else $error("history: readers %b more than a history behind", overwrite_risk);
+
+  assert property (@(posedge clk) disable iff (!rst_n) backlog_wrong == '0)
+  else $error("history: backlog of readers %b disagrees with the positions", backlog_wrong);
+
+  assert property (@(posedge clk) disable iff (!rst_n) overflow == '0)
+  else $error("history: prefetch of readers %b overflows or lost count", overflow);
+
+  assert property (@(posedge clk) disable iff (!rst_n) grant_wrong == '0)
+  else $error("history: readers %b granted without space or entry", grant_wrong);
+
+  // Delivery in order, once each
+  assert property (@(posedge clk) disable iff (!rst_n) unwritten == '0)
+  else $error("history: readers %b popped more entries than were written", unwritten);
+
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_order == '0)
+  else $error("history: readers %b popped out of order", out_of_order);
+
+  assert property (@(posedge clk) disable iff (!rst_n) entry_wrong == '0)
+  else $error("history: readers %b popped an entry that differs from the one written", entry_wrong);
+
+  assert property (@(posedge clk) disable iff (!rst_n) unstable == '0)
+  else $error("history: readers %b changed a held entry before it was taken", unstable);
+
+  // Disabled state
+  assert property (@(posedge clk) disable iff (!rst_n) !enable |-> read_valid == '0 && !full)
+  else $error("history: valid or full while disabled");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !enabled_q |-> write_ptr == '0 && position_left == '0)
+  else $error("history: positions not cleared after a disabled clock");
+
+endmodule
+
+bind slk_analyzer_history slk_analyzer_history_checker #(
+    .BUFFERED_W(BUFFERED_W)
+) u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .enable(enable),
+    .event_valid(events.valid),
+    .event_entry(events.entry),
+    .full(events.full),
+    .write(write),
+    .write_ptr(write_ptr_q),
+    .grant(grant),
+    .read_valid(read_valid),
+    .read_ready(read_ready),
+    .read_entry(read_entry),
+    .read_index(read_index),
+    .pop_ptr(pop_ptr_q),
+    .fetch_ptr(fetch_ptr_q),
+    .backlog(backlog_q),
+    .buffered(buffered_q),
+    .returning(return_q)
+);
