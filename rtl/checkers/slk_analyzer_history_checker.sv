@@ -119,7 +119,7 @@ module slk_analyzer_history_checker
   else $error("history: write while full");
 
   assert property (@(posedge clk) disable iff (!rst_n) full == (enable && any_full))
-  else $error("history: full is %0d with the oldest reader %0d entries back", full, any_full);
+  else $error("history: full is %0d, the positions give %0d", full, enable && any_full);
 
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({write, grant}))
   else $error("history: more than one RAM access, write %0d grant %b", write, grant);
