@@ -1,2 +1,3 @@
+rtl/checkers/slk_analyzer_history_checker.sv
 rtl/checkers/slk_analyzer_input_checker.sv
 rtl/checkers/slk_analyzer_registers_checker.sv

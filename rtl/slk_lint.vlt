@@ -2,6 +2,7 @@
 
 // The package serves every unit, so any one build leaves some constants unread
 lint_off -rule UNUSEDPARAM -file "*/slk_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*/slk_analyzer_pkg.sv"
 
 // The stamp extractor takes a whole record and reads only the time stamp fields
 lint_off -rule UNUSEDSIGNAL -file "*/slk_pkg.sv" -match "*'bits'*"
@@ -10,5 +11,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/slk_pkg.sv" -match "*'bits'*"
 // elaboration check of synthesis still refuses any undriven interface signal.
 lint_off -rule UNDRIVEN -file "*/slk_*_if.sv"
 
-// The analyzer package serves every analyzer unit, so a unit alone leaves some constants unread
-lint_off -rule UNUSEDPARAM -file "*/slk_analyzer_pkg.sv"
+// Likewise a unit linted as a top leaves its own outputs in the analyzer's
+// interfaces unread, and the signals that other units share unused
+lint_off -rule UNUSEDSIGNAL -file "*/slk_analyzer_*_if.sv"
