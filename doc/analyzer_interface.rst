@@ -401,7 +401,8 @@ four. A write takes effect at the end of the clock with ``pready``. A register
 read returns the contents as they stand in the clock before the one with
 ``pready``. ``pstrb`` selects the bytes written; a write with ``pstrb`` = 0 to
 a writable register is a legal no-op, and command and write-one-to-clear bits
-are taken only from enabled bytes.
+are taken only from enabled bytes. A write of a configuration register while
+``ENABLE`` is 1 is refused whatever ``pstrb`` is.
 
 ``pslverr`` is asserted with ``pready`` when:
 
@@ -517,7 +518,11 @@ before it returns whatever the holding register holds. Counters do not wrap
 in practice (2\ :sup:`64` clocks is over a thousand years) and are cleared by
 ``CLEAR`` and reset. In the clock in which ``CLEAR`` takes effect a counter
 loads that clock's increment, so no event is lost between the clear and the
-next read.
+next read. The counts of a record (``RECORDS`` to ``UPSTREAM_LOSS`` and
+``TRIGGERS``) reach the counters in clock *t*\ :sub:`r` + ``L_COUNT``, and
+those of a framing error ``L_COUNT`` clocks after its beat, so a ``CLEAR``
+that takes effect in clock *c* keeps the counts of the records with
+*t*\ :sub:`r` >= *c* - ``L_COUNT``.
 
 .. list-table::
    :header-rows: 1
@@ -645,6 +650,10 @@ Latency constants
    * - ``L_WARM``
      - 4 clocks
      - from a record's clock to the change of ``WARM`` it causes
+   * - ``L_COUNT``
+     - 3 clocks
+     - from a record's clock to the clock in which its counts reach the
+       counters
    * - register access
      - 2 wait states
      - APB access to any register

@@ -52,6 +52,7 @@ package slk_analyzer_pkg;
 
   // Fixed timing seen at the ports, in clocks
   localparam int unsigned L_WARM = 4;
+  localparam int unsigned L_COUNT = 3;
   localparam int unsigned REGISTER_WAIT_STATES = 2;
   localparam int unsigned HISTOGRAM_WAIT_STATES = 4;
   localparam int unsigned CLEAR_CLOCKS = 256;

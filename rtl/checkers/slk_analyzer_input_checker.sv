@@ -28,36 +28,34 @@ module slk_analyzer_input_checker
     input slk_event_time_t                        decide_time
 );
 
-  localparam int unsigned STROBE_DELAY = 3;
   localparam int unsigned WIDE_W = EVENT_TIME_W + 2;
 
   typedef logic [WIDE_W-1:0] wide_time_t;
 
-
-  // Expected strobes, three clocks behind the record
-  logic            [STROBE_DELAY-1:0] record_delay_q;
-  logic            [STROBE_DELAY-1:0] frame_error_delay_q;
-  logic            [             1:0] busy_delay_q;
-  logic            [             1:0] running_delay_q;
+  // Expected strobes, L_COUNT clocks behind the record
+  logic            [L_COUNT-1:0] record_delay_q;
+  logic            [L_COUNT-1:0] frame_error_delay_q;
+  logic            [        1:0] busy_delay_q;
+  logic            [        1:0] running_delay_q;
 
   // Reference decision state in plain 70-bit arithmetic
-  logic                               have_last_q;
-  slk_event_time_t                    last_time_q;
-  logic                               anchor_pending_q;
-  slk_event_time_t                    anchor_time_q;
-  logic                               warm_q;
-  logic                               warm_seen_q;
-  logic                               loss_now;
-  logic                               stored_now;
-  logic                               dropped_now;
-  logic                               model_pending;
-  logic                               model_warm_if_stored;
-  logic                               model_warm_next;
-  wide_time_t                         gap;
-  wide_time_t                         warm_margin;
-  wide_time_t                         gate_units;
-  wide_time_t                         rossi_units;
-  wide_time_t                         lookback;
+  logic                          have_last_q;
+  slk_event_time_t               last_time_q;
+  logic                          anchor_pending_q;
+  slk_event_time_t               anchor_time_q;
+  logic                          warm_q;
+  logic                          warm_seen_q;
+  logic                          loss_now;
+  logic                          stored_now;
+  logic                          dropped_now;
+  logic                          model_pending;
+  logic                          model_warm_if_stored;
+  logic                          model_warm_next;
+  wide_time_t                    gap;
+  wide_time_t                    warm_margin;
+  wide_time_t                    gate_units;
+  wide_time_t                    rossi_units;
+  wide_time_t                    lookback;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -67,8 +65,8 @@ module slk_analyzer_input_checker
       running_delay_q <= '0;
     end else begin
       running_delay_q <= {running_delay_q[0], running};
-      record_delay_q <= {record_delay_q[STROBE_DELAY-2:0], record_done && enable};
-      frame_error_delay_q <= {frame_error_delay_q[STROBE_DELAY-2:0], frame_error && enable};
+      record_delay_q <= {record_delay_q[L_COUNT-2:0], record_done && enable};
+      frame_error_delay_q <= {frame_error_delay_q[L_COUNT-2:0], frame_error && enable};
       busy_delay_q <= {busy_delay_q[0], record_done && enable && running};
     end
   end
@@ -126,13 +124,15 @@ module slk_analyzer_input_checker
   assert property (@(posedge clk) disable iff (!rst_n) !(record_done && frame_error))
   else $error("input: one beat both completes a record and breaks the framing");
 
-  assert property (@(posedge clk) disable iff (!rst_n) input_strobe.record == record_delay_q[STROBE_DELAY-1])
-  else $error("input: record strobe does not match the enabled records three clocks back");
+  assert property (@(posedge clk) disable iff (!rst_n) input_strobe.record == record_delay_q[L_COUNT-1])
+  else $error("input: record strobe does not match the enabled records L_COUNT clocks back");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      input_strobe.frame_error == frame_error_delay_q[STROBE_DELAY-1])
+      input_strobe.frame_error == frame_error_delay_q[L_COUNT-1])
   else
-    $error("input: frame error strobe does not match the enabled framing errors three clocks back");
+    $error(
+        "input: frame error strobe does not match the enabled framing errors L_COUNT clocks back"
+    );
 
   // Outcome of every selected record
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
