@@ -4,3 +4,5 @@ rtl/slk_analyzer_read_if.sv
 rtl/slk_analyzer_increment_if.sv
 rtl/slk_analyzer_host_if.sv
 rtl/slk_analyzer_control_if.sv
+rtl/slk_ram_1r1w.sv
+rtl/slk_analyzer_histogram.sv

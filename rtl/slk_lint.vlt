@@ -2,6 +2,7 @@
 
 // The package serves every unit, so any one build leaves some constants unread
 lint_off -rule UNUSEDPARAM -file "*/slk_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*/slk_analyzer_pkg.sv"
 
 // The stamp extractor takes a whole record and reads only the time stamp fields
 lint_off -rule UNUSEDSIGNAL -file "*/slk_pkg.sv" -match "*'bits'*"
