@@ -225,3 +225,152 @@ RAMs and macros
 macros. The simulation models in ``rtl/models`` start with unknown contents.
 The define ``SLK_BEHAVIORAL_RAM`` turns both wrappers into flop arrays, which
 only the formal proofs use.
+
+Multiplicity analyzer
+---------------------
+
+The analyzer has its own top level, ``slk_analyzer_top``, with flat ports,
+and shares only the record layout of ``slk_pkg`` with the discriminator. Its
+widths, register offsets and latency constants are in ``slk_analyzer_pkg``.
+The units talk through one ``slk_analyzer_control_if``, one
+``slk_analyzer_event_if``, six ``slk_analyzer_read_if`` (the gate trigger,
+RA-enter, RA-leave, A-enter, A-leave and the Rossi trigger), three
+``slk_analyzer_increment_if`` and three ``slk_analyzer_host_if``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Contents
+   * - Input
+     - ``slk_analyzer_input``
+     - framing, selection, order check, break bit, anchor and ``WARM``,
+       history write, counter strobes
+   * - History
+     - ``slk_analyzer_history``
+     - 2048-entry delay line in one RAM, write pointer, six readers with
+       two-entry prefetch buffers, round-robin read grant, full flag
+   * - Coincidence gates
+     - ``slk_analyzer_gates``
+     - four taps stepped against per-trigger thresholds, R+A and A
+       multiplicities
+   * - Rossi-alpha
+     - ``slk_analyzer_rossi``
+     - last 32 event times in flops, 32 differences per trigger, one hit per
+       clock
+   * - Histograms
+     - ``slk_analyzer_histogram``
+     - one increment per clock with forwarding, saturation, host read slot,
+       clear sweep (three instances)
+   * - Registers
+     - ``slk_analyzer_registers``, ``slk_analyzer_counters``
+     - APB4 slave, configuration, commands, measurement cycle, status,
+       interrupt, 13 counters
+
+Input pipeline
+~~~~~~~~~~~~~~
+
+The input holds the fields of a first beat in flops. Every field the analyzer
+uses lies in the first beat, so a record is complete, and sampled with
+``ENABLE``, ``RUNNING`` and the configuration, in the clock of its second
+beat (*t*\ :sub:`r`). Records can arrive back to back, one every two clocks,
+and the pipeline never stalls.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock
+     - Work
+   * - *t*\ :sub:`r`
+     - channel, class and flag masks, after-loss test, low 35 bits of
+       *T* + *L* and *T* + 2\ :sup:`22`
+   * - *t*\ :sub:`r` + 1
+     - 35-bit halves of the three 70-bit compares (order, break, warm-up),
+       high halves of the two sums
+   * - *t*\ :sub:`r` + 2
+     - compares finished, decision, history write, state update
+   * - *t*\ :sub:`r` + 3
+     - counter strobes and ``lost`` from flops (``L_COUNT``)
+   * - *t*\ :sub:`r` + 4
+     - ``WARM`` seen by the registers (``L_WARM``)
+
+The full-width compares need no subtractor in the decision loop. When an
+event is stored, the input keeps its time, its time plus 2\ :sup:`22` (the
+break threshold) and, for a new anchor, its time plus *L* (the warm-up
+threshold). Each sum was formed for every record in the two clocks before
+its decision, on 71 bits so that it cannot wrap. A later record then compares
+its own time with the three kept values. Because records are at least two
+clocks apart, the decision of one record is in the state flops before the
+first compare clock of the next, so the two-clock compare needs no
+forwarding.
+
+The look-back *L* is the larger of 64 (*D* + *P* + *G*) and
+512 x 2\ :sup:`ROSSI_SHIFT`. At most it is 64 x 40,957 = 2,621,248 units,
+below the break gap of 2\ :sup:`22` = 4,194,304 units, so a 22-bit value
+holds it. It is formed from the configuration in two registered steps. The
+configuration can only change while the analyzer is disabled, and the APB
+write that enables it completes at least three clocks after the last
+configuration write, so *L* has settled before the first enabled record.
+
+The history reports ``full`` from its own flops in the clock of the write, and
+the input turns it into a drop with one gate, so nothing of the decision
+reaches the history's RAM address. The decision state (last stored time,
+anchor, ``WARM``) is cleared in every clock in which ``ENABLE`` is 0. A record
+whose clock is that of an ``ENABLE`` write still makes its decision and
+strobes two clocks later, and its write is ignored by the emptied history.
+``input_busy`` covers the two compare clocks of a record that was sampled
+with ``RUNNING`` set.
+
+Registers and cycle
+~~~~~~~~~~~~~~~~~~~
+
+The APB slave decodes the address in the first access clock. A register
+access reads its word, or judges its write, in the second clock and drives
+``pready`` from a flop in the third. A histogram access raises
+``read_request`` from a flop in the second clock, takes ``read_data`` in the
+fourth and drives ``pready`` in the fifth. A write is judged against the
+state that the cycle and sweep flops will hold in the ``pready`` clock, which
+is their next state in the clock before, because no other write can take
+effect in between. So ``pslverr`` also comes from a flop. The commands are
+registered in the same way and act in the ``pready`` clock.
+
+Each 64-bit counter is two 32-bit halves with a carry flop between them. A
+read of the low word takes the high half with the pending carry added into
+the shared holding register, so it equals what one 64-bit counter would
+hold. The gate and Rossi reports are registered once before they are
+counted, to keep the engines' output logic out of the counter adds. The input strobes
+come from flops and are counted in the clock they arrive, which fixes
+``L_COUNT``.
+
+The preset is counted down in two 24-bit halves, and the cycle ends in the
+clock in which the count is 1. The end of draining is found without 64-bit
+compares. Two 14-bit counts of outstanding triggers (one for each engine)
+go up with every trigger strobe and down with every ``gate_done`` or
+``rossi_done``. Draining ends in a clock in which both counts are 0, no
+trigger strobe is pending, ``input_busy`` is low and all three histograms
+report ``idle``. The history holds at most 2048 unread triggers and each engine
+works on one more, so 14 bits are ample.
+
+Analyzer RAMs
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Use
+     - Macro
+     - Count
+   * - History
+     - ``fakeram7_2048x39``
+     - 1
+   * - R+A and A histograms
+     - ``fakeregfile_128x64``
+     - 2
+   * - Rossi histogram
+     - ``fakeregfile_128x64``
+     - 2
+
+The RAMs are reached only through ``slk_ram_sp`` and ``slk_ram_1r1w``. The
+histogram bins start with unknown contents and are zeroed by the clear
+sweep, which the registers hold for ``CLEAR_CLOCKS`` (256) clocks.
