@@ -5,3 +5,4 @@ rtl/checkers/slk_analyzer_input_checker.sv
 rtl/checkers/slk_analyzer_gates_checker.sv
 rtl/checkers/slk_analyzer_rossi_checker.sv
 rtl/checkers/slk_analyzer_registers_checker.sv
+rtl/checkers/slk_analyzer_top_checker.sv
