@@ -376,7 +376,8 @@ write completes (the clock with ``pready``). A refused write ends with
      - ends the cycle after this clock
    * - ``CLEAR``
      - not running, not draining
-     - starts the clear sweep; every counter is 0 after this clock
+     - starts the clear sweep; every counter is 0 after this clock; during a
+       sweep it starts the 256 clocks again
    * - change of ``ENABLE`` in ``CTRL``
      - not running, not draining
      - 0 to 1: history empty, next stored event is the anchor; 1 to 0: history

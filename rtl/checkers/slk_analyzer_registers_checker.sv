@@ -60,7 +60,7 @@ module slk_analyzer_registers_checker
       ? HISTOGRAM_WAIT_STATES : REGISTER_WAIT_STATES)
       : COUNT_W'(window_q ? HISTOGRAM_WAIT_STATES : REGISTER_WAIT_STATES);
 
-  // Follow the host reads and the sweep
+  // Follow the host reads and the sweep since the last CLEAR
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int stage = 0; stage < HOST_READ_LATENCY; stage++) begin
@@ -72,7 +72,9 @@ module slk_analyzer_registers_checker
       for (int stage = 1; stage < HOST_READ_LATENCY; stage++) begin
         request_delay_q[stage] <= request_delay_q[stage-1];
       end
-      if (clear[0]) begin
+      if (clear_command) begin
+        clear_run_q <= '0;
+      end else if (clear[0]) begin
         clear_run_q <= clear_run_q + RUN_W'(1);
       end else begin
         clear_run_q <= '0;
@@ -161,7 +163,7 @@ module slk_analyzer_registers_checker
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid_q) $fell(
       clear[0]
   ) |-> clear_run_q == RUN_W'(CLEAR_CLOCKS))
-  else $error("registers: sweep lasted %0d clocks", clear_run_q);
+  else $error("registers: sweep ended %0d clocks after its last CLEAR", clear_run_q);
 
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid_q) $rose(
       clear[0]
