@@ -1,6 +1,10 @@
 // APB protocol assertions at the block's ports
 
-module slk_tb_apb_monitor (
+module slk_tb_apb_monitor #(
+    parameter logic [15:0] LONG_ACCESS_LOW = 16'h0000,
+    parameter logic [15:0] LONG_ACCESS_HIGH = 16'h0000,
+    parameter bit RESET_DATA_ZERO = 1'b1
+) (
     input logic        clk,
     input logic        rst_n,
     input logic        psel,
@@ -16,13 +20,15 @@ module slk_tb_apb_monitor (
 
   logic setup;
   logic access;
+  logic long_access;
 
-  assign setup  = psel && !penable;
+  assign setup = psel && !penable;
   assign access = psel && penable;
+  assign long_access = paddr >= LONG_ACCESS_LOW && paddr < LONG_ACCESS_HIGH;
 
   // Slave outputs in reset
   reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !pready && !pslverr && prdata == '0)
+  assert property (@(posedge clk) !rst_n |-> !pready && !pslverr && (!RESET_DATA_ZERO || prdata == '0))
   else $error("apb: pready, pslverr or prdata set while rst_n is low");
 
   // Ready and error only in the access phase
@@ -34,10 +40,14 @@ module slk_tb_apb_monitor (
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready)
   else $error("apb: pslverr without pready");
 
-  // Exactly two wait states
+  // Exactly two wait states, or four in the slow address range
   two_wait_states :
-  assert property (@(posedge clk) disable iff (!rst_n) setup |=> !pready ##1 !pready ##1 pready)
+  assert property (@(posedge clk) disable iff (!rst_n) setup && !long_access |=> !pready ##1 !pready ##1 pready)
   else $error("apb: pready not in the third access clock");
+
+  four_wait_states :
+  assert property (@(posedge clk) disable iff (!rst_n) setup && long_access |=> !pready [* 4] ##1 pready)
+  else $error("apb: pready not in the fifth access clock");
 
   known_outputs :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(pready) && !$isunknown(pslverr))

@@ -2,7 +2,11 @@
 
 module slk_tb_sequencer #(
     parameter int unsigned MAX_COMMANDS = 65536,
-    parameter int unsigned MAX_ARGS = 3
+    parameter int unsigned MAX_ARGS = 3,
+    parameter string COMMAND_FILE = "cmds.txt",
+    parameter int unsigned LONG_ACCESS_LOW = 0,
+    parameter int unsigned LONG_ACCESS_HIGH = 0,
+    parameter int unsigned LONG_ACCESS_CLOCKS = 6
 ) (
     input  logic        clk,
     output logic        rst_n,
@@ -37,6 +41,7 @@ module slk_tb_sequencer #(
   localparam int OP_END = 8;
 
   localparam int MAX_TOKENS = MAX_ARGS + 2;
+  localparam int unsigned ACCESS_CLOCKS = 4;
 
   string       case_dir;
   int unsigned reset_clocks;
@@ -253,6 +258,14 @@ module slk_tb_sequencer #(
     apb_line <= line_number;
   endtask
 
+  // Clocks an APB access occupies, longer in the slow address range
+  function automatic int unsigned access_clocks(input longint address);
+    if (address >= longint'(LONG_ACCESS_LOW) && address < longint'(LONG_ACCESS_HIGH)) begin
+      return LONG_ACCESS_CLOCKS;
+    end
+    return ACCESS_CLOCKS;
+  endfunction
+
   // Command text for the progress log
   function automatic string describe(input int op, input longint first, input longint second,
                                      input longint third);
@@ -273,14 +286,14 @@ module slk_tb_sequencer #(
     start = command_clock[next_command] > free_clock ? command_clock[next_command] : free_clock;
     if (now_clock < start) return;
     op = command_op[next_command];
-    $display("[tb] t=%0d cmd line %0d: %s", now_clock, command_line[next_command], describe(
-             op, command_arg[next_command][0], command_arg[next_command][1],
-             command_arg[next_command][2]));
+    $display("[tb] t=%0d %s line %0d: %s", now_clock, COMMAND_FILE, command_line[next_command],
+             describe(op, command_arg[next_command][0], command_arg[next_command][1],
+                      command_arg[next_command][2]));
     case (op)
       OP_W, OP_WE, OP_R, OP_RE, OP_RL: begin
         issue_apb(op, 16'(command_arg[next_command][0]), 32'(command_arg[next_command][1]),
                   32'(command_arg[next_command][2]), command_line[next_command]);
-        free_clock = now_clock + 4;
+        free_clock = now_clock + longint'(access_clocks(command_arg[next_command][0]));
       end
       OP_SYNC: begin
         sync_start <= 1'b1;
@@ -328,7 +341,7 @@ module slk_tb_sequencer #(
     if (!$value$plusargs("case=%s", case_dir)) case_dir = ".";
     if (!$value$plusargs("reset_clocks=%d", reset_clocks)) reset_clocks = 16;
     reset_left = reset_clocks < 1 ? 1 : int'(reset_clocks);
-    load_commands({case_dir, "/cmds.txt"});
+    load_commands({case_dir, "/", COMMAND_FILE});
     if (error_count != 0) ended = 1'b1;
   end
 
