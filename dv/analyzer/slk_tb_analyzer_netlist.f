@@ -1,0 +1,2 @@
+build/analyzer/icarus/slk_analyzer_top_netlist.v
+dv/analyzer/slk_tb_analyzer_netlist.sv

@@ -1,0 +1,6 @@
+dv/tb/slk_tb_sequencer.sv
+dv/analyzer/slk_tb_analyzer_apb_master.sv
+dv/analyzer/slk_tb_axis_source.sv
+dv/analyzer/slk_tb_beat_logger.sv
+dv/analyzer/slk_tb_irq_logger.sv
+dv/analyzer/slk_tb_analyzer_top.sv
