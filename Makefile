@@ -38,6 +38,7 @@ ICARUS := iverilog -g2012
 # Test registration: fragments add names to TESTS and set the name_ variables
 TESTS :=
 include $(sort $(wildcard dv/unit/*/unit.mk)) $(wildcard dv/tb/top.mk)
+include $(wildcard dv/analyzer/analyzer.mk)
 
 T ?= $(TESTS)
 
