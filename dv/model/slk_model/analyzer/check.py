@@ -1,0 +1,308 @@
+"""Compare an analyzer run with the model: python -m slk_model.analyzer.check <run folder>."""
+
+import argparse
+import os
+import sys
+
+from .. import files as top_files
+from . import files
+from . import spec
+from .model import COUNTER_LAG_MAX, SegmentModel
+
+# Checks that a case without exact drops (a stream that outruns the engines) leaves out
+UNFIXED_COUNTERS = ("STORED", "TRIGGERS", "HISTORY_DROPS", "RUN_CLOCKS") + spec.ENGINE_COUNTERS
+UNFIXED_STATUS = spec.WARM | spec.LOST
+
+
+class Report:
+    def __init__(self, limit=200):
+        self.errors = 0
+        self.limit = limit
+
+    def mismatch(self, text):
+        self.errors += 1
+        if self.errors <= self.limit:
+            print(f"check: MISMATCH {text}", flush=True)
+        elif self.errors == self.limit + 1:
+            print("check: further mismatches not printed", flush=True)
+
+    @staticmethod
+    def info(text):
+        print(f"check: {text}", flush=True)
+
+
+def command_clocks(path):
+    """Clock of every RESET and of END in cmds.txt, by segment."""
+    ends = []
+    for clock, op, _args, _line in top_files.read_commands(path):
+        if op in ("RESET", "END"):
+            ends.append(clock)
+    return ends
+
+
+def register_name(address):
+    for name, offset in spec.CONFIG_OFFSET.items():
+        if offset == address:
+            return name.upper()
+    for name, offset in spec.COUNTER_OFFSET.items():
+        if address in (offset, offset + 4):
+            return f"{name}_{'HI' if address & 4 else 'LO'}"
+    found = spec.histogram_of(address)
+    if found:
+        return f"{found[0]} bin {found[1]}"
+    names = {spec.ID: "ID", spec.VERSION: "VERSION", spec.CTRL: "CTRL", spec.COMMAND: "COMMAND",
+             spec.STATUS: "STATUS"}
+    return names.get(address, "unmapped")
+
+
+class SegmentCheck:
+    def __init__(self, report, number, beats, accesses, irq, end_clock, exact):
+        self.report = report
+        self.number = number
+        self.beats = beats
+        self.accesses = accesses
+        self.irq = irq
+        self.end_clock = end_clock
+        self.exact = exact
+        self.counts = {"reads": 0, "writes": 0, "ranges": 0, "latency": 0, "skipped": 0}
+
+    def where(self, access):
+        return (f"segment {self.number} line {access.line}: {'W' if access.write else 'R'} "
+                f"0x{access.address:04x} ({register_name(access.address)}) ready at clock {access.ready}")
+
+    def run(self):
+        model = SegmentModel(self.beats, self.accesses, observed=True).run()
+        self.model = model
+        for text in model.mismatches:
+            self.report.mismatch(f"segment {self.number}: {text}")
+        self.check_accesses()
+        self.check_latencies()
+        self.check_irq()
+        self.check_done()
+        return model
+
+    def skip(self, access):
+        """Reads whose value hangs on drops that the specification leaves open."""
+        if self.exact:
+            return False
+        address = access.address
+        if spec.is_histogram_window(address):
+            return True
+        for name in UNFIXED_COUNTERS:
+            if address in (spec.COUNTER_OFFSET[name], spec.COUNTER_OFFSET[name] + 4):
+                return True
+        return False
+
+    def check_accesses(self):
+        report = self.report
+        self.latency_reads = {}
+        for access in self.accesses:
+            # Wait states of mapped, aligned accesses
+            if not access.expect_error or access.address & 3 == 0 and SegmentModel.mapped(access.address):
+                waits = access.ready - access.setup - 1
+                wanted = spec.HISTOGRAM_CLOCKS - 2 if spec.is_histogram_window(access.address) else \
+                    spec.REGISTER_CLOCKS - 2
+                if waits != wanted:
+                    report.mismatch(f"{self.where(access)}: {waits} wait states, expected {wanted}")
+            if access.ambiguous_error:
+                self.counts["skipped"] += 1
+            elif bool(access.error) != bool(access.expect_error):
+                report.mismatch(f"{self.where(access)}: pslverr {int(bool(access.error))}, "
+                                f"expected {int(bool(access.expect_error))}")
+            if access.write:
+                self.counts["writes"] += 1
+                continue
+            self.counts["reads"] += 1
+            expect = access.expect
+            if self.skip(access):
+                self.counts["skipped"] += 1
+                continue
+            if access.address == spec.STATUS and not self.exact:
+                expect.mask &= ~UNFIXED_STATUS
+            if expect.kind == "choice":
+                self.latency_reads.setdefault(expect.key, []).append(access)
+                continue
+            if expect.kind in ("range", "any"):
+                self.counts["ranges"] += 1
+            if not expect.matches(access.data):
+                report.mismatch(f"{self.where(access)}: read 0x{access.data:08x}, expected {expect.describe()}")
+
+    def check_latencies(self):
+        """Each counter, and LOST, follows its events with one latency for the whole segment."""
+        self.lost_lags = list(range(COUNTER_LAG_MAX + 1))
+        for key, reads in self.latency_reads.items():
+            scores = []
+            for lag in range(COUNTER_LAG_MAX + 1):
+                scores.append(sum(1 for access in reads if access.expect.matches(access.data, lag)))
+            best = max(scores)
+            lags = [lag for lag, score in enumerate(scores) if score == len(reads)]
+            self.counts["latency"] += len(reads)
+            if key == "LOST":
+                self.lost_lags = lags or [scores.index(best)]
+            if lags:
+                continue
+            lag = scores.index(best)
+            for access in reads:
+                if not access.expect.matches(access.data, lag):
+                    self.report.mismatch(f"{self.where(access)}: read 0x{access.data:08x}, expected "
+                                         f"0x{access.expect.choices[lag]:08x} (with the latency {lag} that fits "
+                                         f"{best} of {len(reads)} {key} reads)")
+
+    def check_irq(self):
+        model = self.model
+        observed = []
+        level = 0
+        for clock, value in self.irq:
+            if clock >= self.end_clock:
+                continue
+            if value != level:
+                observed.append((clock, value))
+                level = value
+        if not self.exact:
+            self.report.info(f"segment {self.number}: irq not compared, because drops are open in this case")
+            return
+        windows = model.done_windows()
+        options = []
+        for cycle, low, high in windows:
+            top = self.end_clock if high is None else high
+            choices = {low}
+            choices.update(clock - 1 for clock, _value in observed if low + 1 <= clock <= top + 1)
+            options.append(sorted(choices))
+        combos = [[]]
+        for choices in options:
+            combos = [combo + [choice] for combo in combos for choice in choices][:512]
+        best = None
+        for lag in self.lost_lags:
+            for combo in combos:
+                chosen = {window[0]: done for window, done in zip(windows, combo)}
+                expected = model.irq_changes(lag, chosen, self.end_clock - 2)
+                if expected == observed:
+                    return
+                if best is None:
+                    best = expected
+        first = next((index for index, pair in enumerate(zip(best, observed)) if pair[0] != pair[1]),
+                     min(len(best), len(observed)))
+        seen = observed[first] if first < len(observed) else "none"
+        wanted = best[first] if first < len(best) else "none"
+        self.report.mismatch(f"segment {self.number}: irq change {first + 1} was {seen}, expected {wanted} "
+                             f"({len(observed)} changes seen, {len(best)} expected)")
+
+    def check_done(self):
+        last_read = max((access.ready for access in self.accesses if not access.write), default=-1)
+        for cycle, low, high in self.model.done_windows():
+            if high is None and last_read > low + 1000:
+                self.report.mismatch(f"segment {self.number}: the cycle started at clock {cycle.start} ended at "
+                                     f"clock {cycle.end} and was never seen done")
+
+
+def final_reads(accesses):
+    """The last value read of every counter and bin in a segment."""
+    values = {}
+    for access in accesses:
+        if not access.write and not access.error:
+            values[access.address] = access.data
+    return values
+
+
+def check_invariants(report, segment, accesses):
+    """Conservation among the last values read; a case that reads everything at the end checks all."""
+    values = final_reads(accesses)
+
+    def counter(name):
+        low = values.get(spec.COUNTER_OFFSET[name])
+        high = values.get(spec.COUNTER_OFFSET[name] + 4)
+        return None if low is None or high is None else high << 32 | low
+
+    def histogram(name):
+        base, bins = {entry[0]: entry[1:] for entry in spec.HISTOGRAMS}[name]
+        bins_read = [values.get(base + 4 * index) for index in range(bins)]
+        return None if None in bins_read else bins_read
+
+    checked = 0
+    selected, stored = counter("SELECTED"), counter("STORED")
+    drops, order = counter("HISTORY_DROPS"), counter("ORDER_ERRORS")
+    if None not in (selected, stored, drops, order):
+        checked += 1
+        if selected != stored + drops + order:
+            report.mismatch(f"segment {segment}: SELECTED {selected} is not STORED {stored} + HISTORY_DROPS "
+                            f"{drops} + ORDER_ERRORS {order}")
+    triggers = counter("TRIGGERS")
+    for name, total in (("RA", "SUM_RA"), ("A", "SUM_A")):
+        bins = histogram(name)
+        sums = counter(total)
+        if bins is None or triggers is None or sums is None:
+            continue
+        checked += 1
+        if sum(bins) != triggers:
+            report.mismatch(f"segment {segment}: the {name} histogram sums to {sum(bins)}, TRIGGERS is {triggers}")
+        below = sum(index * count for index, count in enumerate(bins[:-1]))
+        if not below + 255 * bins[-1] <= sums:
+            report.mismatch(f"segment {segment}: {total} {sums} is below what the {name} histogram holds")
+        if bins[-1] == 0 and below != sums:
+            report.mismatch(f"segment {segment}: {total} {sums} differs from the {name} histogram's sum {below}")
+    rossi, pairs = histogram("ROSSI"), counter("ROSSI_PAIRS")
+    if rossi is not None and pairs is not None:
+        checked += 1
+        if sum(rossi) != pairs:
+            report.mismatch(f"segment {segment}: the Rossi histogram sums to {sum(rossi)}, ROSSI_PAIRS is {pairs}")
+    truncated = counter("ROSSI_TRUNCATED")
+    if truncated is not None and triggers is not None and truncated > triggers:
+        report.mismatch(f"segment {segment}: ROSSI_TRUNCATED {truncated} exceeds TRIGGERS {triggers}")
+    return checked
+
+
+def check_folder(folder, report=None):
+    report = report or Report()
+    for name in ("analyzer_apb.txt", "beats_log.txt", "irq.txt", "case.json", "cmds.txt"):
+        if not os.path.exists(os.path.join(folder, name)):
+            report.mismatch(f"{name} is missing in {folder}")
+            return report, []
+    meta = files.read_case_json(folder)
+    exact = bool(meta.get("exact", True))
+    beats = files.read_beats(os.path.join(folder, "beats_log.txt"))
+    accesses = files.read_accesses(os.path.join(folder, "analyzer_apb.txt"))
+    irq = files.read_irq(os.path.join(folder, "irq.txt"))
+    ends = command_clocks(os.path.join(folder, "cmds.txt"))
+    segments = len(ends)
+    report.info(f"case {meta.get('name')} seed {meta.get('seed')}: {segments} reset segments, "
+                f"{'exact' if exact else 'drops open, checked by invariants'}")
+    for name, logged in (("beats_log.txt", beats), ("analyzer_apb.txt", accesses), ("irq.txt", irq)):
+        if len(logged) != segments:
+            report.mismatch(f"{name} has {len(logged)} reset segments, cmds.txt has {segments}")
+            return report, []
+    models = []
+    for number in range(segments):
+        segment = SegmentCheck(report, number, beats[number], accesses[number], irq[number], ends[number], exact)
+        model = segment.run()
+        models.append(model)
+        invariants = check_invariants(report, number, accesses[number])
+        counts = segment.counts
+        report.info(f"segment {number}: {len(beats[number])} beats, {model.frame_errors and len(model.frame_errors) or 0} "
+                    f"framing errors, {len(model.stored_times)} events stored, {sum(model.stored_counted)} counted, "
+                    f"{counts['reads']} reads, {counts['writes']} writes")
+        report.info(f"segment {number}: {counts['ranges']} reads checked within bounds (live bins, engine counters "
+                    f"during a cycle, bins before the first CLEAR), {counts['latency']} reads matched with one "
+                    f"latency of up to {COUNTER_LAG_MAX} clocks per counter, {counts['skipped']} not compared, "
+                    f"{invariants} conservation checks")
+    return report, models
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Check an analyzer run against the model.")
+    parser.add_argument("folder")
+    args = parser.parse_args(argv)
+    try:
+        report, _models = check_folder(args.folder)
+    except (OSError, ValueError) as error:
+        print(f"check: ERROR {error}", flush=True)
+        print("FAIL analyzer check: a file could not be read", flush=True)
+        return 1
+    if report.errors:
+        print(f"FAIL analyzer check: {report.errors} mismatches", flush=True)
+        return 1
+    print("PASS analyzer check", flush=True)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
