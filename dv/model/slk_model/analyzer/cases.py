@@ -74,6 +74,10 @@ class Case:
         self.ctrl(True, masks)
         self.command(spec.START)
 
+    def after_done(self, margin=50):
+        """Move past the clock by which every ended cycle should be done."""
+        self.at(max(self.clock, self.plan().done_estimate() + margin))
+
     def read_counters(self):
         for name in spec.COUNTERS:
             self.read(spec.COUNTER_OFFSET[name])
@@ -240,6 +244,548 @@ def basic(seed=1):
     events = gen.background(test.rng, 8e6, 1_000_000 * UNITS, duration_units=45000 * UNITS)
     test.send(events, clock=test.clock)
     test.finish()
+    return test
+
+
+# Small gates so that the look-back is short: 64 (D + P + G) = 640 units, Rossi 512 units
+SHORT = dict(predelay=1, gate=4, long_delay=5, rossi_shift=0)
+
+
+def pile(test, time, count, clock, spacing=2, channel=0):
+    """Equal-time events sent at full rate."""
+    return test.send(gen.equal_time_group(time, count, channel), clock, spacing=spacing)
+
+
+@case
+def m1_time_range(seed=1):
+    test = Case("m1_time_range", seed)
+    test.meta["checks"] = ["time across 2^37 units", "gap of 5 s", "gaps of 2^22 - 1 and 2^22 units",
+                           "large TS_EXT"]
+    test.start_cycle(predelay=4, gate=32, long_delay=64, rossi_shift=3)
+    rng = test.rng
+
+    # Traffic across the 2^37 boundary
+    start = (1 << 37) - 1500 * UNITS
+    clock = test.send(gen.background(rng, 20e6, start, duration_units=3000 * UNITS), test.clock + 20)
+
+    # Five seconds of silence upstream, then traffic again
+    later = start + 3000 * UNITS + int(5.0 * gen.CLOCK_HZ) * UNITS
+    clock = test.send(gen.background(rng, 20e6, later, duration_units=2000 * UNITS), clock + 100)
+
+    # Gaps just below and at the break
+    last = later + 2000 * UNITS
+    for gap in (spec.BREAK_GAP - 1, spec.BREAK_GAP, spec.BREAK_GAP + 1, spec.BREAK_GAP - 64):
+        last += gap
+        group = [gen.Event(last, 1)] + gen.background(rng, 20e6, last + 1, duration_units=400 * UNITS)
+        clock = test.send(group, clock + 50)
+        last = group[-1].time
+
+    # Time stamps with a high TS_EXT, then far past 2^37 units again
+    high = (0x00A5 << 48) * UNITS + 12345
+    clock = test.send(gen.background(rng, 20e6, high, duration_units=1500 * UNITS), clock + 50)
+    test.at(max(test.clock, clock + 100))
+    test.command(spec.STOP)
+    test.finish()
+    return test
+
+
+@case
+def m2_equal_times(seed=1):
+    test = Case("m2_equal_times", seed)
+    test.meta["checks"] = ["runs of 3 to 40 equal-time events", "pairs half a sample apart",
+                           "histograms sum to TRIGGERS"]
+    test.start_cycle(**SHORT)
+    time = 5_000_000 * UNITS
+    clock = test.send([gen.Event(time, 0)], test.clock + 20)
+    time += 20 * UNITS
+    for size in (3, 4, 7, 12, 20, 31, 32, 33, 40, 3):
+        clock = pile(test, time, size, clock + 6, channel=size)
+        time += 3 * UNITS
+    for pair in range(40):
+        clock = test.send([gen.Event(time, pair % 16), gen.Event(time + UNITS // 2, (pair + 5) % 16)],
+                          clock + 2, spacing=2)
+        time += UNITS * (1 + pair % 5)
+    test.at(max(test.clock, clock + 50))
+    test.command(spec.STOP)
+    test.finish()
+    return test
+
+
+def m4_traffic(test, rate_hz, duration_clocks, start_clock, start_time):
+    events = gen.background(test.rng, rate_hz, start_time, duration_units=duration_clocks * UNITS)
+    return test.send(events, start_clock, origin=start_time // UNITS), events
+
+
+RATE_CONFIG = dict(predelay=4095, gate=4095, long_delay=32767, rossi_shift=6)
+
+
+@case
+def m4_histogram_reads(seed=1):
+    test = Case("m4_histogram_reads", seed)
+    test.meta["checks"] = ["ROSSI_SHIFT 7 stored as 6", "every bin read under 16 Mcps with four wait states"]
+    test.write(spec.ROSSI_SHIFT, 7)
+    test.read(spec.ROSSI_SHIFT)
+    test.start_cycle(**RATE_CONFIG)
+    begin = test.clock + 10
+    lookback = spec.lookback(dict(spec.default_config(), **RATE_CONFIG)) // UNITS
+    end, _events = m4_traffic(test, 16e6, lookback + 9000, begin, 123_456_789 * UNITS)
+
+    # Read every bin while counted triggers arrive
+    test.at(begin + lookback + 1000)
+    test.read(spec.STATUS)
+    test.read_histograms()
+    test.read(spec.STATUS)
+    test.at(max(test.clock, end + 20))
+    test.command(spec.STOP)
+    test.finish()
+    return test
+
+
+@case
+def m5_after_loss(seed=1):
+    test = Case("m5_after_loss", seed)
+    test.meta["checks"] = ["after-loss on a selected record", "on a gamma", "on a flag-rejected record",
+                           "on a masked-out channel", "counted triggers wait for a new look-back"]
+    test.start_cycle(masks=spec.CTRL_IRQ_LOST | spec.CTRL_IRQ_DONE, channel_mask=0x7FFF,
+                     flag_reject_mask=0x0001, **SHORT)
+    rng = test.rng
+    time = 7_000_000 * UNITS
+    clock = test.clock + 20
+    cases = (("selected", dict(channel=2)), ("gamma", dict(channel=3, kind=gen.GAMMA)),
+             ("rejected", dict(channel=4, flags=1)), ("masked out", dict(channel=15)))
+    for label, fields in cases:
+        before = gen.background(rng, 25e6, time, duration_units=60 * UNITS)
+        loss = gen.Event(before[-1].time + 3 * UNITS, flags=spec.AFTER_LOSS | fields.pop("flags", 0), **fields)
+        after = gen.background(rng, 25e6, loss.time + UNITS, duration_units=60 * UNITS)
+        clock = test.send(before + [loss] + after, clock + 40, origin=time // UNITS)
+        time = after[-1].time + 200 * UNITS
+
+        # Clear LOST after each loss and see irq fall
+        test.at(max(test.clock, clock + 60))
+        test.read(spec.STATUS)
+        test.write(spec.STATUS, spec.LOST)
+        test.read(spec.STATUS)
+        clock = test.clock
+    test.command(spec.STOP)
+    test.finish()
+    return test
+
+
+def draining_burst(test, clock, time, count=120):
+    """An anchor and then equal-time events that keep the Rossi engine busy for thousands of clocks."""
+    clock = test.send([gen.Event(time, 0)], clock)
+    return pile(test, time + 20 * UNITS, count, clock + 4)
+
+
+@case
+def commands(seed=1):
+    test = Case("commands", seed)
+    test.meta["checks"] = ["START, STOP, CLEAR and ENABLE changes in every state", "refused writes change nothing"]
+    each = (spec.START, spec.STOP, spec.CLEAR)
+
+    # Disabled and idle
+    for bits in each:
+        test.command(bits)
+    test.read(spec.STATUS)
+
+    # Clearing, disabled and then enabled
+    test.command(spec.CLEAR)
+    test.read(spec.STATUS)
+    test.command(spec.START)
+    test.ctrl(True)
+    test.command(spec.START)
+    test.command(spec.STOP)
+    test.ctrl(False)
+    test.configure(**SHORT)
+    test.wait(spec.CLEAR_CLOCKS)
+    test.read(spec.STATUS)
+
+    # Enabled and idle
+    test.ctrl(True)
+    test.command(spec.STOP)
+    test.write(spec.GATE, 9)
+    test.command(spec.START | spec.CLEAR)
+    test.command(0)
+    test.command(spec.START)
+
+    # Running with no preset
+    test.read(spec.STATUS)
+    test.command(spec.START)
+    test.command(spec.CLEAR)
+    test.ctrl(False)
+    test.ctrl(True, spec.CTRL_IRQ_DONE)
+    test.write(spec.PREDELAY, 3)
+    test.command(spec.STOP | spec.START)
+    test.command(spec.START, )
+    burst_end = draining_burst(test, test.clock + 10, 9_000_000 * UNITS)
+    test.at(burst_end + 2)
+    test.command(spec.STOP)
+
+    # Draining behind the burst
+    test.read(spec.STATUS)
+    for bits in each:
+        test.command(bits)
+    test.ctrl(False)
+    test.write(spec.GATE, 9)
+    test.read(spec.STATUS)
+
+    # Done, then a preset cycle stopped in its last running clock
+    test.after_done(100)
+    test.read(spec.STATUS)
+    test.ctrl(False)
+    test.configure(preset_lo=300)
+    test.ctrl(True, spec.CTRL_IRQ_DONE)
+    start = test.command(spec.START)
+    test.at(start.ready + 300 - 3)
+    test.command(spec.STOP)
+    test.wait(40)
+    test.read(spec.STATUS)
+
+    # START in the last running clock, then STOP in the clock after it
+    test.after_done()
+    start = test.command(spec.START)
+    test.at(start.ready + 300 - 3)
+    test.command(spec.START)
+    test.after_done()
+    start = test.command(spec.START)
+    test.at(start.ready + 300 + 1 - 3)
+    test.command(spec.STOP)
+    test.wait(40)
+    test.read(spec.STATUS)
+    test.after_done()
+    test.ctrl(False)
+    test.command(spec.START)
+    test.finish()
+    return test
+
+
+@case
+def preset_drain(seed=1):
+    test = Case("preset_drain", seed)
+    test.meta["checks"] = ["PRESET ends the cycle while triggers are queued", "STOP while draining",
+                           "events stored while draining are not counted"]
+    preset = 400
+    test.configure(preset_lo=preset, **SHORT)
+    test.clear()
+    test.ctrl(True, spec.CTRL_IRQ_DONE)
+    start = test.command(spec.START)
+    end = start.ready + preset
+    clock = draining_burst(test, start.ready + 20, 11_000_000 * UNITS, count=200)
+    if clock < end:
+        raise ValueError("the burst must outlast the preset")
+
+    # Reads around the end
+    test.at(end - 2)
+    test.read(spec.STATUS)
+    test.read(spec.STATUS)
+    test.command(spec.STOP)
+    test.read(spec.COUNTER_OFFSET["TRIGGERS"])
+    test.read(spec.COUNTER_OFFSET["TRIGGERS"] + 4)
+
+    # More events while draining
+    time = 11_000_000 * UNITS + 100 * UNITS
+    clock = test.send(gen.background(test.rng, 10e6, time, duration_units=400 * UNITS), clock + 50)
+    test.at(max(test.clock, clock + 10))
+    test.read(spec.STATUS)
+    test.finish()
+    return test
+
+
+@case
+def clear_readback(seed=1):
+    test = Case("clear_readback", seed)
+    test.meta["checks"] = ["CLEAR zeroes counters and bins", "CLEARING lasts 256 clocks",
+                           "a counter loads the increment of the CLEAR clock"]
+    test.start_cycle(preset=20000, **SHORT)
+    events = gen.background(test.rng, 10e6, 3_000_000 * UNITS, duration_units=60000 * UNITS)
+    test.send(events, test.clock + 10)
+    test.after_done(100)
+    test.read(spec.STATUS)
+    test.read_counters()
+    for base in (spec.HIST_RA, spec.HIST_A, spec.HIST_ROSSI):
+        for index in range(4):
+            test.read(base + 4 * index)
+
+    # Clear while records keep arriving, and read during and after the sweep
+    clear = test.command(spec.CLEAR)
+    test.read(spec.STATUS)
+    for name in ("RECORDS", "STORED", "SUM_RA"):
+        test.read(spec.COUNTER_OFFSET[name])
+        test.read(spec.COUNTER_OFFSET[name] + 4)
+    test.read(spec.HIST_RA)
+    test.read(spec.HIST_ROSSI + 4)
+    test.at(clear.ready + spec.CLEAR_CLOCKS - 2)
+    test.read(spec.STATUS)
+    test.read(spec.STATUS)
+    test.read(spec.HIST_RA + 4)
+    test.finish()
+    return test
+
+
+@case
+def config_between_cycles(seed=1):
+    test = Case("config_between_cycles", seed)
+    test.meta["checks"] = ["configuration changed between cycles", "histograms add up across cycles"]
+    rng = test.rng
+    time = 20_000_000 * UNITS
+    settings = (dict(predelay=2, gate=40, long_delay=100, rossi_shift=1, channel_mask=0xFFFF, class_mask=0x2),
+                dict(predelay=7, gate=13, long_delay=0, rossi_shift=4, channel_mask=0x0F0F, class_mask=0x3,
+                     flag_reject_mask=0x0004),
+                dict(predelay=1, gate=200, long_delay=700, rossi_shift=6, channel_mask=0xFFFE, class_mask=0xA))
+    for index, setting in enumerate(settings):
+        test.ctrl(False)
+        test.configure(preset_lo=15000, **setting)
+        if index == 0:
+            test.clear()
+        test.ctrl(True, spec.CTRL_IRQ_DONE)
+        test.command(spec.START)
+        events = gen.background(rng, 12e6, time, duration_units=17000 * UNITS)
+        for event in events:
+            event.kind = int(rng.choice([0, 1, 1, 2, 3]))
+            event.flags = int(rng.choice([0, 0, 0, 4, 1]))
+        clock = test.send(events, test.clock + 5)
+        time = events[-1].time + 1000 * UNITS
+        test.at(max(test.clock, clock + 100))
+        test.after_done(100)
+        test.read(spec.STATUS)
+        for name in ("TRIGGERS", "SUM_RA", "RUN_CLOCKS"):
+            test.read(spec.COUNTER_OFFSET[name])
+            test.read(spec.COUNTER_OFFSET[name] + 4)
+    test.finish()
+    return test
+
+
+@case
+def sticky_irq(seed=1):
+    test = Case("sticky_irq", seed)
+    test.meta["checks"] = ["DONE, LOST and their masks", "write-one-to-clear", "START clears DONE"]
+    test.configure(preset_lo=2000, **SHORT)
+    test.clear()
+    test.ctrl(True, spec.CTRL_IRQ_SATURATED)
+    start = test.command(spec.START)
+    test.at(start.ready + 2600)
+    test.read(spec.STATUS)
+
+    # Mask DONE in, clear it with the wrong byte, then the right one
+    test.ctrl(True, spec.CTRL_IRQ_DONE | spec.CTRL_IRQ_SATURATED)
+    test.wait(10)
+    test.write(spec.STATUS, spec.DONE, 0x1)
+    test.read(spec.STATUS)
+    test.write(spec.STATUS, spec.DONE | spec.LOST, 0x2)
+    test.read(spec.STATUS)
+
+    # DONE again, then START clears it
+    test.command(spec.START)
+    test.wait(2600)
+    test.read(spec.STATUS)
+    test.command(spec.START)
+    test.read(spec.STATUS)
+
+    # A loss with IRQ_LOST masked out, then in
+    time = 30_000_000 * UNITS
+    clock = test.send([gen.Event(time, 1), gen.Event(time + 50 * UNITS, 2, flags=spec.AFTER_LOSS)], test.clock + 5)
+    test.at(clock + 60)
+    test.read(spec.STATUS)
+    test.ctrl(True, spec.CTRL_IRQ_LOST)
+    test.wait(20)
+    test.ctrl(True, 0)
+    test.wait(20)
+    test.ctrl(True, spec.CTRL_IRQ_LOST | spec.CTRL_IRQ_DONE)
+    test.wait(3000)
+    test.read(spec.STATUS)
+    test.write(spec.STATUS, 0xFFFFFFFF)
+    test.read(spec.STATUS)
+    test.finish()
+    return test
+
+
+@case
+def reset_mid_traffic(seed=1):
+    test = Case("reset_mid_traffic", seed)
+    test.meta["checks"] = ["reset under traffic", "APB access and beat in clock 0", "bins unknown until CLEAR",
+                           "framing restarts after reset"]
+    rng = test.rng
+    test.start_cycle(**SHORT)
+    events = gen.background(rng, 10e6, 40_000_000 * UNITS, duration_units=8000 * UNITS)
+    test.send(events, test.clock + 5)
+    test.at(test.clock + 3000)
+    test.read(spec.STATUS)
+    test.reset()
+
+    # Clock 0: a register read and a first beat
+    test.read(spec.STATUS)
+    test.read(spec.HIST_RA + 8)
+    events = gen.background(rng, 10e6, 41_000_000 * UNITS, duration_units=6000 * UNITS)
+    clock = test.send(events, 0)
+    test.configure(**SHORT)
+    test.clear()
+    test.ctrl(True, spec.CTRL_IRQ_DONE)
+    test.command(spec.START)
+    test.at(max(test.clock, clock) + 200)
+    test.command(spec.STOP)
+    test.after_done(100)
+    test.read(spec.STATUS)
+    test.read_counters()
+
+    # Reset with half a record sent, then a record in the first clocks
+    half = gen.beats_for([gen.Event(42_000_000 * UNITS, 3)], rng, test.clock + 2)[:1]
+    test.send_beats(half)
+    test.at(half[0][0] + 1)
+    test.reset(5)
+    test.read(spec.ID)
+    test.send([gen.Event(42_000_100 * UNITS, 3)], 0)
+    test.ctrl(True)
+    test.send([gen.Event(42_000_200 * UNITS, 3)], test.clock + 2)
+    test.at(test.clock + 20)
+    test.clear()
+    test.ctrl(True, spec.CTRL_IRQ_DONE)
+    test.configure()
+    test.command(spec.START)
+    test.command(spec.STOP)
+    test.finish()
+    return test
+
+
+def framed(test, events, first_clock, pattern):
+    """Beats with tlast forced per beat from a pattern string of 0s and 1s, one record's beats reused."""
+    beats = gen.beats_for(events, test.rng, first_clock, spacing=2)
+    out = []
+    for index, flag in enumerate(pattern):
+        clock, _last, data = beats[index % len(beats)]
+        out.append((first_clock + index, int(flag), data))
+    return out
+
+
+@case
+def framing_order(seed=1):
+    test = Case("framing_order", seed)
+    test.meta["checks"] = ["tlast on a first beat", "second beat without tlast and resync", "errors while disabled",
+                           "order errors on the full 70-bit time", "equal times are not order errors"]
+    rng = test.rng
+
+    # Framing errors while disabled are not counted
+    records = [gen.Event(50_000_000 * UNITS + index * 64, index) for index in range(6)]
+    clock = test.send_beats(framed(test, records, 20, "1" + "01" + "00" + "0" + "1" + "01"))
+    test.at(clock + 10)
+    test.configure(**SHORT)
+    test.clear()
+    test.ctrl(True, spec.CTRL_IRQ_DONE)
+    test.command(spec.START)
+
+    # The same patterns while enabled
+    clock = test.send_beats(framed(test, records, test.clock + 5, "01" + "1" + "01" + "00" + "0" + "0" + "1"
+                                   + "1" + "01" + "01"))
+
+    # Order errors, equal times, and an earlier unselected record
+    base = 50_100_000 * UNITS
+    stream = [gen.Event(base, 1), gen.Event(base + 100, 2), gen.Event(base + 100, 3), gen.Event(base + 99, 4),
+              gen.Event(base + 99, 5, kind=gen.GAMMA), gen.Event(base + 5000, 6), gen.Event(base // 2, 7),
+              gen.Event(base + 5000, 8), gen.Event(base + 6000, 9)]
+    clock = test.send(stream, clock + 10, spacing=3)
+
+    # Near the top of the 64-bit time stamp, then a wrap to zero, which is earlier
+    top = ((1 << 64) - 1000) * UNITS
+    stream = gen.background(rng, 20e6, top, duration_units=900 * UNITS)
+    stream += [gen.Event(1000, 2), gen.Event(top + 999 * UNITS + 63, 4)]
+    clock = test.send(stream, clock + 10, origin=top // UNITS)
+    test.at(max(test.clock, clock + 20))
+    test.command(spec.STOP)
+    test.finish()
+    return test
+
+
+@case
+def gate_edges(seed=1):
+    test = Case("gate_edges", seed)
+    test.meta["checks"] = ["events on and beside every gate edge", "Rossi bin edges for several shifts"]
+    settings = (dict(predelay=1, gate=1, long_delay=0, rossi_shift=0),
+                dict(predelay=3, gate=7, long_delay=20, rossi_shift=3),
+                dict(predelay=16, gate=100, long_delay=300, rossi_shift=6),
+                dict(predelay=4095, gate=4095, long_delay=32767, rossi_shift=5))
+    time = 60_000_000 * UNITS
+    for index, setting in enumerate(settings):
+        config = dict(spec.default_config(), **setting)
+        lookback = spec.lookback(config)
+        test.ctrl(False)
+        test.configure(**setting)
+        if index == 0:
+            test.clear()
+        test.ctrl(True, spec.CTRL_IRQ_DONE)
+        test.command(spec.START)
+        clock = test.send([gen.Event(time, 0)], test.clock + 5)
+        trigger = time + lookback + 64 * 64
+        events = gen.gate_edge_events(trigger, config)
+        clock = test.send(events, clock + 4, spacing=2)
+        later = trigger + 2 * lookback
+        events = gen.rossi_edge_events(later, config["rossi_shift"])
+        clock = test.send(events, clock + 4, spacing=2)
+        time = later + 3 * lookback
+        test.at(max(test.clock, clock + 20))
+        test.command(spec.STOP)
+        test.after_done()
+    test.finish()
+    return test
+
+
+@case
+def multiplicity_255(seed=1):
+    test = Case("multiplicity_255", seed)
+    test.meta["checks"] = ["R+A and A multiplicities of 255 and more", "sums beyond bin 255"]
+    test.start_cycle(predelay=1, gate=3000, long_delay=3500, rossi_shift=0)
+    time = 70_000_000 * UNITS
+    events = [gen.Event(time + index * 10 * UNITS + int(test.rng.integers(0, 64)), index % 16)
+              for index in range(2000)]
+    clock = test.send(events, test.clock + 5)
+    test.at(clock + 20)
+    test.command(spec.STOP)
+    test.finish()
+    return test
+
+
+@case
+def rossi_truncation(seed=1):
+    test = Case("rossi_truncation", seed)
+    test.meta["checks"] = ["more than 32 events in a Rossi window", "a full window whose oldest is outside"]
+    test.start_cycle(predelay=1, gate=8, long_delay=0, rossi_shift=6)
+    time = 80_000_000 * UNITS
+    clock = test.send([gen.Event(time, 0)], test.clock + 5)
+    time += 600 * UNITS
+    events = [gen.Event(time + index * 150, index % 16) for index in range(50)]
+    clock = test.send(events, clock + 4, spacing=2)
+
+    # Oldest of 32 just outside the window, then exactly on its last bin
+    time += 2000 * UNITS
+    span = spec.ROSSI_BINS << 6
+    for offset in (span, span - 1):
+        events = [gen.Event(time, 1)] + [gen.Event(time + offset + index, 2) for index in range(32)]
+        clock = test.send(events, clock + 4, spacing=2)
+        time += 2000 * UNITS
+    test.at(clock + 20)
+    test.command(spec.STOP)
+    test.finish()
+    return test
+
+
+@case
+def history_full(seed=1):
+    test = Case("history_full", seed, exact=False)
+    test.meta["checks"] = ["a stream that outruns the engines drops events", "conservation with drops", "LOST"]
+    test.start_cycle(masks=spec.CTRL_IRQ_DONE | spec.CTRL_IRQ_LOST, **RATE_CONFIG)
+    time = 90_000_000 * UNITS
+    dense = 3000
+    events = [gen.Event(time + index * 2 * UNITS, index % 16) for index in range(dense)]
+    clock = test.send(events, test.clock + 5, spacing=2)
+
+    # Every one of the dense events lies in the look-back of the last, so the excess is surely dropped
+    test.meta["drops_at_least"] = dense - spec.HISTORY_DEPTH
+
+    # A sparse tail long enough for the history to empty and warm up again
+    time = events[-1].time + 100 * UNITS
+    events = [gen.Event(time + index * 100 * UNITS, index % 16) for index in range(1100)]
+    clock = test.send(events, clock + 100, origin=time // UNITS)
+    test.at(clock + 20)
+    test.command(spec.STOP)
+    test.finish(margin=30000)
     return test
 
 

@@ -71,7 +71,7 @@ class SegmentCheck:
                 f"0x{access.address:04x} ({register_name(access.address)}) ready at clock {access.ready}")
 
     def run(self):
-        model = SegmentModel(self.beats, self.accesses, observed=True).run()
+        model = SegmentModel(self.beats, self.accesses, observed=True, exact=self.exact).run()
         self.model = model
         for text in model.mismatches:
             self.report.mismatch(f"segment {self.number}: {text}")
@@ -204,7 +204,7 @@ def final_reads(accesses):
     return values
 
 
-def check_invariants(report, segment, accesses):
+def check_invariants(report, segment, accesses, drops_at_least=0):
     """Conservation among the last values read; a case that reads everything at the end checks all."""
     values = final_reads(accesses)
 
@@ -245,6 +245,9 @@ def check_invariants(report, segment, accesses):
         checked += 1
         if sum(rossi) != pairs:
             report.mismatch(f"segment {segment}: the Rossi histogram sums to {sum(rossi)}, ROSSI_PAIRS is {pairs}")
+    if drops is not None and drops < drops_at_least:
+        report.mismatch(f"segment {segment}: HISTORY_DROPS {drops}, but at least {drops_at_least} events "
+                        f"could not fit in the history")
     truncated = counter("ROSSI_TRUNCATED")
     if truncated is not None and triggers is not None and truncated > triggers:
         report.mismatch(f"segment {segment}: ROSSI_TRUNCATED {truncated} exceeds TRIGGERS {triggers}")
@@ -275,7 +278,8 @@ def check_folder(folder, report=None):
         segment = SegmentCheck(report, number, beats[number], accesses[number], irq[number], ends[number], exact)
         model = segment.run()
         models.append(model)
-        invariants = check_invariants(report, number, accesses[number])
+        invariants = check_invariants(report, number, accesses[number],
+                                      meta.get("drops_at_least", 0) if number == segments - 1 else 0)
         counts = segment.counts
         report.info(f"segment {number}: {len(beats[number])} beats, {model.frame_errors and len(model.frame_errors) or 0} "
                     f"framing errors, {len(model.stored_times)} events stored, {sum(model.stored_counted)} counted, "

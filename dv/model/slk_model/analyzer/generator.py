@@ -72,11 +72,10 @@ def poisson_times(rng, rate_hz, start, count=None, duration_units=None):
     mean_gap = CLOCK_HZ / rate_hz * UNITS
     if count is None:
         count = int(duration_units / mean_gap * 1.2) + 16
-    gaps = rng.exponential(mean_gap, count)
-    times = start + np.floor(np.cumsum(gaps)).astype(np.int64)
+    offsets = np.floor(np.cumsum(rng.exponential(mean_gap, count))).astype(np.int64)
     if duration_units is not None:
-        times = times[times < start + duration_units]
-    return times
+        offsets = offsets[offsets < duration_units]
+    return [start + int(offset) for offset in offsets]
 
 
 def background(rng, rate_hz, start, count=None, duration_units=None, channels=16):
@@ -99,7 +98,7 @@ def fission_chains(rng, chain_rate_hz, start, duration_units, efficiency, die_aw
         delays = np.floor(rng.exponential(scale, count)).astype(np.int64)
         lanes = rng.integers(0, 16, count)
         for delay, lane in zip(delays, lanes):
-            events.append(Event(origin + delay, lane, chain=first_chain + index))
+            events.append(Event(origin + int(delay), lane, chain=first_chain + index))
     return events
 
 

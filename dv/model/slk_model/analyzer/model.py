@@ -255,10 +255,11 @@ class SegmentModel:
     seen. Without them an access whose outcome is open raises Ambiguous.
     """
 
-    def __init__(self, beats, accesses, observed, histograms_known=False):
+    def __init__(self, beats, accesses, observed, histograms_known=False, exact=True):
         self.beats = beats
         self.accesses = accesses
         self.observed = observed
+        self.exact = exact
         self.mismatches = []
 
         # Registers
@@ -318,10 +319,30 @@ class SegmentModel:
         return any(start < clock <= start + spec.CLEAR_CLOCKS for start in self.clears)
 
     def done_bounds(self, cycle):
-        """Earliest and latest clock of DONE for an ended cycle; the latest may be None."""
+        """Earliest and latest clock of DONE for an ended cycle; the latest may be None.
+
+        A planned case assumes the engines finish by a generous estimate, so that its
+        commands after that clock have one outcome.
+        """
         if cycle.done_low is None:
             cycle.done_low = max(cycle.end + 1, self.engine_finish(cycle))
+            if not self.observed:
+                cycle.done_high = max(cycle.done_low, self.cycle_estimate(cycle))
         return cycle.done_low, cycle.done_high
+
+    def cycle_estimate(self, cycle):
+        """Clock by which a cycle should be done, with ten clocks of the gate engine per stored
+        event and two spare clocks per trigger in the Rossi engine."""
+        estimate = cycle.end + 1
+        if cycle.triggers:
+            self.update_results()
+            gate_free = rossi_free = 0
+            for index in range(cycle.triggers[-1] + 1):
+                clock = self.stored_clock[index]
+                gate_free = max(gate_free, clock + 8) + 10
+                rossi_free = max(rossi_free, clock + 8) + max(1, int(self.hits[index])) + 2
+            estimate = max(estimate, gate_free, rossi_free)
+        return estimate + 64
 
     def draining(self, clock):
         """True, False, or None where the clock lies in the open window."""
@@ -380,7 +401,7 @@ class SegmentModel:
         The Rossi engine takes at least max(1, hits) clocks a trigger, one at a time, from
         the clock after the record.
         """
-        if not cycle.triggers:
+        if not cycle.triggers or not self.exact:
             return 0
         self.update_results()
         finish = 0
@@ -839,20 +860,11 @@ class SegmentModel:
         return values, histograms
 
     def done_estimate(self):
-        """Generous clock by which every ended cycle should be done, for scheduling reads."""
-        self.update_results()
+        """Clock by which every ended cycle should be done, for scheduling reads."""
         estimate = 0
-        gate_free = 0
-        rossi_free = 0
-        for index, clock in enumerate(self.stored_clock):
-            gate_free = max(gate_free, clock + 8) + 10
-            rossi_free = max(rossi_free, clock + 8) + max(1, int(self.hits[index])) + 2
-            if self.stored_counted[index]:
-                estimate = max(estimate, gate_free, rossi_free)
-        for cycle in self.cycles:
-            if cycle.end is not None:
-                estimate = max(estimate, cycle.end + 1, self.done_bounds(cycle)[0])
-        return estimate + 64
+        for cycle, low, high in self.done_windows():
+            estimate = max(estimate, low, high if high is not None else self.cycle_estimate(cycle))
+        return estimate
 
 
 class History:
