@@ -789,6 +789,74 @@ def history_full(seed=1):
     return test
 
 
+# Measurements
+@case
+def rate(seed=1):
+    test = Case("rate", seed, kind="measure")
+    test.meta["checks"] = ["16 Mcps Poisson of selected events, at least 100,000 counted, no drop",
+                           "512-record burst at one per two clocks continuing the sequence, no drop"]
+    test.start_cycle(**RATE_CONFIG)
+    lookback = spec.lookback(dict(spec.default_config(), **RATE_CONFIG)) // UNITS
+    rate_hz = 16e6
+    warm_events = int(lookback * 2e-9 * rate_hz) + 1
+    events = gen.background(test.rng, rate_hz, 200_000_000 * UNITS, count=100_000 + warm_events + 400)
+    burst = gen.background(test.rng, rate_hz, events[-1].time + 1, count=512)
+    tail = gen.background(test.rng, rate_hz, burst[-1].time + 1, duration_units=30_000 * UNITS)
+    origin = events[0].time // UNITS
+    begin = test.clock + 10
+    clock = test.send(events, begin, origin=origin)
+
+    # Count before the burst, in the stall while the readout holds the records back
+    stall = begin + burst[-1].time // UNITS - origin
+    test.at(clock + 200)
+    for name in ("SELECTED", "TRIGGERS", "HISTORY_DROPS"):
+        test.read(spec.COUNTER_OFFSET[name])
+        test.read(spec.COUNTER_OFFSET[name] + 4)
+    test.meta["burst_clock"] = stall
+    clock = test.send(burst, max(stall, test.clock + 10), spacing=2)
+    clock = test.send(tail, clock + 2, origin=tail[0].time // UNITS)
+    test.at(max(test.clock, clock + 20))
+    test.command(spec.STOP)
+    test.finish()
+    return test
+
+
+PHYSICS_CONFIG = dict(predelay=2, gate=100, long_delay=1000, rossi_shift=3)
+
+
+@case
+def physics_uncorrelated(seed=1):
+    test = Case("physics_uncorrelated", seed, kind="measure")
+    test.meta["checks"] = ["R+A minus A doubles of a Poisson source within 3 standard deviations of zero"]
+    test.start_cycle(**PHYSICS_CONFIG)
+    events = gen.background(test.rng, 12e6, 300_000_000 * UNITS, duration_units=500_000 * UNITS)
+    clock = test.send(events, test.clock + 10)
+    test.at(clock + 20)
+    test.command(spec.STOP)
+    test.finish()
+    return test
+
+
+@case
+def physics_correlated(seed=1):
+    test = Case("physics_correlated", seed, kind="measure")
+    test.meta["checks"] = ["doubles within 3 standard deviations of the generator's correlated pairs",
+                           "Rossi die-away from a fit within 5 % of the generator's"]
+    test.start_cycle(**PHYSICS_CONFIG)
+    start = 400_000_000 * UNITS
+    duration = 1_500_000 * UNITS
+    die_away = 20.0
+    chains = gen.fission_chains(test.rng, 4e6, start, duration, 0.75, die_away)
+    events = gen.merge(chains, gen.background(test.rng, 1e6, start, duration_units=duration))
+    clock = test.send(events, test.clock + 10)
+    test.meta["chains"] = [event.chain for event in events]
+    test.meta["die_away_ns"] = die_away
+    test.at(clock + 20)
+    test.command(spec.STOP)
+    test.finish()
+    return test
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Write the files of one analyzer case.")
     parser.add_argument("name", help="case name, or list")

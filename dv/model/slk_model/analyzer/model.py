@@ -282,6 +282,7 @@ class SegmentModel:
         self.stored_clock = []
         self.stored_counted = []
         self.stored_session = []
+        self.stored_record = []
         self.results_done = 0
         self.ra = self.a = self.hits = self.truncated = None
         self.rossi_bins = []
@@ -411,7 +412,8 @@ class SegmentModel:
         return finish
 
     # Records
-    def handle_record(self, clock, beat):
+    def handle_record(self, clock, beat, ordinal=-1):
+        self.ordinal = ordinal
         if not self.enabled(clock):
             return
         config = self.config
@@ -455,6 +457,7 @@ class SegmentModel:
         self.stored_clock.append(clock)
         self.stored_counted.append(counted)
         self.stored_session.append(len(self.sessions) - 1)
+        self.stored_record.append(self.ordinal)
         self.counter_events["STORED"].append(clock)
         if counted:
             self.counter_events["TRIGGERS"].append(clock)
@@ -809,8 +812,8 @@ class SegmentModel:
         for name, offset, *_rest, reset in spec.CONFIG:
             self.register_history[offset] = History(reset)
         items = []
-        for clock, beat in records:
-            items.append((clock, 0, len(items), "record", beat))
+        for ordinal, (clock, beat) in enumerate(records):
+            items.append((clock, 0, len(items), "record", (beat, ordinal)))
         for clock in frame_errors:
             items.append((clock, 0, len(items), "frame", None))
         for access in self.accesses:
@@ -818,7 +821,7 @@ class SegmentModel:
         items.sort(key=lambda item: item[:3])
         for clock, _order, _index, kind, payload in items:
             if kind == "record":
-                self.handle_record(clock, payload)
+                self.handle_record(clock, *payload)
             elif kind == "frame":
                 self.handle_frame_error(clock)
             elif payload.write:

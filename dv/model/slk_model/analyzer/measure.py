@@ -1,0 +1,277 @@
+"""Analyzer figures from a run: python -m slk_model.analyzer.measure <case> <run folder>."""
+
+import argparse
+import io
+import os
+import sys
+from contextlib import redirect_stdout
+
+import numpy as np
+from scipy.optimize import curve_fit
+
+from . import check
+from . import files
+from . import spec
+
+UNITS = spec.UNITS_PER_SAMPLE
+NS_PER_UNIT = 2.0 / UNITS
+BATCHES = 50
+
+TARGETS = {
+    "rate_events": 100_000,
+    "sigma_limit": 3.0,
+    "die_away_tolerance": 0.05,
+    "histogram_wait_states": spec.HISTOGRAM_CLOCKS - 2,
+}
+
+
+def log(text):
+    print(f"measure: {text}", flush=True)
+
+
+class Figures:
+    def __init__(self):
+        self.missed = 0
+        self.passed = 0
+
+    def target(self, name, value, target, passed):
+        if passed:
+            self.passed += 1
+        else:
+            self.missed += 1
+        log(f"{'PASS' if passed else 'MISS'} {name}: {value} (target {target})")
+
+    def missing(self, name, why):
+        self.missed += 1
+        log(f"MISS {name}: no value, {why}")
+
+
+class Run:
+    """The logs of a run, the model that matched them and the values read."""
+
+    def __init__(self, folder):
+        self.folder = folder
+        self.meta = files.read_case_json(folder) or {}
+        report = check.Report(limit=20)
+        text = io.StringIO()
+        with redirect_stdout(text):
+            report, self.models = check.check_folder(folder, report)
+        self.check_errors = report.errors
+        self.check_lines = [line for line in text.getvalue().splitlines() if "MISMATCH" in line][:5]
+        self.accesses = files.read_accesses(os.path.join(folder, "analyzer_apb.txt"))
+
+    def reads(self, segment=-1):
+        return [access for access in self.accesses[segment] if not access.write and not access.error]
+
+    def last_value(self, address, before=None):
+        value = None
+        for access in self.reads():
+            if before is not None and access.ready >= before:
+                break
+            if access.address == address:
+                value = access.data
+        return value
+
+    def counter(self, name, before=None):
+        low = self.last_value(spec.COUNTER_OFFSET[name], before)
+        high = self.last_value(spec.COUNTER_OFFSET[name] + 4, before)
+        return None if low is None or high is None else high << 32 | low
+
+    def histogram(self, name):
+        base, bins = {entry[0]: entry[1:] for entry in spec.HISTOGRAMS}[name]
+        values = [self.last_value(base + 4 * index) for index in range(bins)]
+        return None if None in values else np.array(values, dtype=np.int64)
+
+
+def model_check(run, figures):
+    passed = run.check_errors == 0
+    figures.target("model match", f"{run.check_errors} mismatches", "0", passed)
+    for line in run.check_lines:
+        log(f"  {line}")
+    return passed
+
+
+def conservation(run, figures):
+    selected, stored = run.counter("SELECTED"), run.counter("STORED")
+    drops, order = run.counter("HISTORY_DROPS"), run.counter("ORDER_ERRORS")
+    triggers, pairs = run.counter("TRIGGERS"), run.counter("ROSSI_PAIRS")
+    ra, a, rossi = run.histogram("RA"), run.histogram("A"), run.histogram("ROSSI")
+    if None in (selected, stored, drops, order):
+        figures.missing("selected = stored + dropped + order errors", "a counter was not read")
+    else:
+        figures.target("selected = stored + dropped + order errors",
+                       f"{selected} = {stored} + {drops} + {order}", "equal", selected == stored + drops + order)
+    for name, bins in (("R+A", ra), ("A", a)):
+        if bins is None or triggers is None:
+            figures.missing(f"{name} histogram sum = TRIGGERS", "a bin or TRIGGERS was not read")
+        else:
+            figures.target(f"{name} histogram sum = TRIGGERS", f"{int(bins.sum())} and {triggers}", "equal",
+                           int(bins.sum()) == triggers)
+    if rossi is None or pairs is None:
+        figures.missing("Rossi histogram sum = ROSSI_PAIRS", "a bin or ROSSI_PAIRS was not read")
+    else:
+        figures.target("Rossi histogram sum = ROSSI_PAIRS", f"{int(rossi.sum())} and {pairs}", "equal",
+                       int(rossi.sum()) == pairs)
+
+
+def counted_triggers(model):
+    model.update_results()
+    return np.flatnonzero(np.array(model.stored_counted, dtype=bool))
+
+
+def batch_sigma(values):
+    """Standard deviation of a sum from the spread of contiguous batch sums."""
+    if len(values) < 2 * BATCHES:
+        return None
+    sums = np.array([chunk.sum() for chunk in np.array_split(np.asarray(values, dtype=float), BATCHES)])
+    return float(np.sqrt(BATCHES * sums.var(ddof=1)))
+
+
+def measure_rate(run, figures):
+    model = run.models[-1]
+    burst = run.meta.get("burst_clock")
+    if burst is None:
+        figures.missing("rate", "case.json gives no burst clock")
+        return
+    selected = run.counter("SELECTED", before=burst)
+    drops = run.counter("HISTORY_DROPS", before=burst)
+    final_drops = run.counter("HISTORY_DROPS")
+    times = [time for time, clock in zip(model.stored_times, model.stored_clock) if clock < burst]
+    if selected is None or drops is None or final_drops is None or len(times) < 2:
+        figures.missing("rate", "the counters before or after the burst were not read")
+        return
+    mcps = (len(times) - 1) / ((times[-1] - times[0]) * NS_PER_UNIT * 1e-9) / 1e6
+    figures.target("selected events before the burst", selected, f">= {TARGETS['rate_events']}",
+                   selected >= TARGETS["rate_events"])
+    log(f"stimulus: {mcps:.2f} Mcps of selected events before the burst")
+    figures.target("history drops at 16 Mcps", drops, "0", drops == 0)
+    figures.target("history drops after the 512-record burst", final_drops, "0", final_drops == 0)
+
+
+def measure_uncorrelated(run, figures):
+    model = run.models[-1]
+    sum_ra, sum_a = run.counter("SUM_RA"), run.counter("SUM_A")
+    triggers = counted_triggers(model)
+    sigma = batch_sigma(model.ra[triggers] - model.a[triggers])
+    if sum_ra is None or sum_a is None or not sigma:
+        figures.missing("uncorrelated doubles", "sums not read or too few counted triggers")
+        return
+    doubles = sum_ra - sum_a
+    figures.target("uncorrelated R+A minus A doubles", f"{doubles} (sigma {sigma:.1f}, {doubles / sigma:+.2f} sigma)",
+                   "0 within 3 sigma", abs(doubles) <= TARGETS["sigma_limit"] * sigma)
+
+
+def correlated_pairs(model, chains, config):
+    """The generator's own correlated pairs in the R+A gate of each counted trigger."""
+    low = UNITS * config["predelay"]
+    high = UNITS * (config["predelay"] + config["gate"])
+    labels = [chains[record] for record in model.stored_record]
+    pairs = np.zeros(len(labels), dtype=np.int64)
+    members = {}
+    for index, label in enumerate(labels):
+        if model.stored_breaks[index]:
+            members = {}
+        if label < 0:
+            continue
+        earlier = members.setdefault(label, [])
+        if model.stored_counted[index]:
+            pairs[index] = sum(1 for other in earlier
+                               if low <= model.stored_times[index] - model.stored_times[other] < high)
+        earlier.append(index)
+    return pairs
+
+
+def fit_die_away(bins, shift):
+    times = (np.arange(len(bins)) + 0.5) * (1 << shift) * NS_PER_UNIT
+
+    def shape(t, flat, peak, die_away):
+        return flat + peak * np.exp(-t / die_away)
+
+    start = (float(np.mean(bins[-64:])), float(bins[0]), 10.0)
+    values, covariance = curve_fit(shape, times, bins, p0=start, sigma=np.sqrt(np.maximum(bins, 1)))
+    return float(values[2]), float(np.sqrt(covariance[2, 2]))
+
+
+def measure_correlated(run, figures):
+    model = run.models[-1]
+    chains = run.meta.get("chains")
+    generated = run.meta.get("die_away_ns")
+    if chains is None or generated is None or len(chains) != len(model.records):
+        figures.missing("correlated doubles", "case.json gives no chain of every record")
+        return
+    config = model.sessions[-1]
+    pairs = correlated_pairs(model, chains, config)
+    triggers = counted_triggers(model)
+    sum_ra, sum_a = run.counter("SUM_RA"), run.counter("SUM_A")
+    sigma = batch_sigma(model.ra[triggers] - model.a[triggers] - pairs[triggers])
+    if sum_ra is None or sum_a is None or not sigma:
+        figures.missing("correlated doubles", "sums not read or too few counted triggers")
+    else:
+        doubles = sum_ra - sum_a
+        expected = int(pairs[triggers].sum())
+        figures.target("correlated doubles against the generator's pairs in the gate",
+                       f"{doubles} against {expected} (sigma {sigma:.1f}, {(doubles - expected) / sigma:+.2f} sigma)",
+                       "within 3 sigma", abs(doubles - expected) <= TARGETS["sigma_limit"] * sigma)
+    rossi = run.histogram("ROSSI")
+    if rossi is None:
+        figures.missing("Rossi die-away", "the Rossi bins were not read")
+        return
+    try:
+        die_away, error = fit_die_away(rossi.astype(float), config["rossi_shift"])
+    except RuntimeError as fault:
+        figures.missing("Rossi die-away", f"the fit failed: {fault}")
+        return
+    offset = die_away / generated - 1.0
+    figures.target("Rossi die-away from a fit", f"{die_away:.2f} ns +- {error:.2f} against {generated:.2f} ns "
+                   f"({100 * offset:+.1f} %)", "within 5 %", abs(offset) <= TARGETS["die_away_tolerance"])
+
+
+def measure_host_access(run, figures):
+    model = run.models[-1]
+    waits = [access.ready - access.setup - 1 for access in run.accesses[-1]
+             if not access.write and spec.is_histogram_window(access.address) and access.address & 3 == 0
+             and model.running(access.setup)]
+    if not waits:
+        figures.missing("histogram read wait states under traffic", "no histogram read while running")
+        return
+    bound = TARGETS["histogram_wait_states"]
+    figures.target("histogram read wait states under traffic",
+                   f"{min(waits)} to {max(waits)} over {len(waits)} reads", f"exactly {bound}",
+                   min(waits) == max(waits) == bound)
+
+
+MEASURES = {
+    "rate": (measure_rate,),
+    "physics_uncorrelated": (measure_uncorrelated,),
+    "physics_correlated": (measure_correlated,),
+    "m4_histogram_reads": (measure_host_access,),
+    "history_full": (),
+}
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Print the analyzer's figures from a run.")
+    parser.add_argument("case", choices=sorted(MEASURES))
+    parser.add_argument("folder")
+    args = parser.parse_args(argv)
+    figures = Figures()
+    try:
+        run = Run(args.folder)
+    except (OSError, ValueError) as fault:
+        log(f"ERROR {fault}")
+        print("FAIL analyzer measurements: the run could not be read", flush=True)
+        return 1
+    log(f"case {args.case}, run {args.folder}")
+    model_check(run, figures)
+    conservation(run, figures)
+    for function in MEASURES[args.case]:
+        function(run, figures)
+    if figures.missed or not figures.passed:
+        print(f"FAIL analyzer measurements: {figures.missed} missed", flush=True)
+        return 1
+    print(f"PASS analyzer measurements: {figures.passed} figures", flush=True)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
