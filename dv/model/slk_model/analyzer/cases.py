@@ -864,11 +864,14 @@ def main(argv=None):
     parser.add_argument("--seed", type=int)
     args = parser.parse_args(argv)
     if args.name == "list":
-        print("\n".join(sorted(CASES)))
+        print("\n".join(sorted(CASES) + ["system_correlated"]))
         return 0
-    if args.name not in CASES or not args.folder:
+    if args.name not in CASES and args.name != "system_correlated" or not args.folder:
         print(f"cases: unknown case '{args.name}' or no folder", file=sys.stderr)
         return 2
+    if args.name == "system_correlated":
+        from .system import system_correlated
+        CASES[args.name] = system_correlated
     builder = CASES[args.name]
     test = builder() if args.seed is None else builder(args.seed)
     test.save(args.folder)

@@ -256,16 +256,20 @@ def check_invariants(report, segment, accesses, drops_at_least=0):
 
 def check_folder(folder, report=None):
     report = report or Report()
-    for name in ("analyzer_apb.txt", "beats_log.txt", "irq.txt", "case.json", "cmds.txt"):
-        if not os.path.exists(os.path.join(folder, name)):
-            report.mismatch(f"{name} is missing in {folder}")
+    commands = os.path.join(folder, "analyzer_cmds.txt")
+    if not os.path.exists(commands):
+        commands = os.path.join(folder, "cmds.txt")
+    for path in [os.path.join(folder, name) for name in ("analyzer_apb.txt", "beats_log.txt", "irq.txt",
+                                                            "case.json")] + [commands]:
+        if not os.path.exists(path):
+            report.mismatch(f"{os.path.basename(path)} is missing in {folder}")
             return report, []
     meta = files.read_case_json(folder)
     exact = bool(meta.get("exact", True))
     beats = files.read_beats(os.path.join(folder, "beats_log.txt"))
     accesses = files.read_accesses(os.path.join(folder, "analyzer_apb.txt"))
     irq = files.read_irq(os.path.join(folder, "irq.txt"))
-    ends = command_clocks(os.path.join(folder, "cmds.txt"))
+    ends = command_clocks(commands)
     segments = len(ends)
     report.info(f"case {meta.get('name')} seed {meta.get('seed')}: {segments} reset segments, "
                 f"{'exact' if exact else 'drops open, checked by invariants'}")

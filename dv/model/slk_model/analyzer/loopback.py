@@ -10,14 +10,20 @@ import os
 import sys
 
 from .. import files as top_files
+from .. import spec
 from . import files
 from .model import Access, SegmentModel
 
 
 def plan_segments(case_folder):
     """Accesses and transferred beats of a case, segment by segment, from cmds.txt and beats.txt."""
-    commands = top_files.read_commands(os.path.join(case_folder, "cmds.txt"))
-    beat_segments = files.read_beats(os.path.join(case_folder, "beats.txt"))
+    analyzer_commands = os.path.join(case_folder, "analyzer_cmds.txt")
+    if os.path.exists(analyzer_commands):
+        commands = top_files.read_commands(analyzer_commands)
+        beat_segments = record_beats(os.path.join(case_folder, "records.txt"))
+    else:
+        commands = top_files.read_commands(os.path.join(case_folder, "cmds.txt"))
+        beat_segments = files.read_beats(os.path.join(case_folder, "beats.txt"))
     segments = [[]]
     limits = []
     for clock, op, args, line in commands:
@@ -43,6 +49,19 @@ def plan_segments(case_folder):
             previous = clock
         transferred.append(kept)
     return segments, transferred
+
+
+def record_beats(path):
+    """Beats of the records a readout took, from the discriminator's records.txt."""
+    segments = []
+    for records in top_files.read_records(path):
+        beats = []
+        for record in records:
+            first, second = spec.pack_record(record)
+            clock = max(record["out"], beats[-1][0] + 1 if beats else 0)
+            beats += [(clock, 0, first), (clock + 1, 1, second)]
+        segments.append(beats)
+    return segments
 
 
 class EarliestModel(SegmentModel):
@@ -74,9 +93,9 @@ def loopback(case_folder, run_folder):
     files.write_accesses(os.path.join(run_folder, "analyzer_apb.txt"), segments)
     files.write_beats(os.path.join(run_folder, "beats_log.txt"), transferred)
     files.write_irq(os.path.join(run_folder, "irq.txt"), irq)
-    for name in ("cmds.txt", "beats.txt", "case.json"):
+    for name in ("cmds.txt", "beats.txt", "case.json", "analyzer_cmds.txt"):
         target = os.path.join(run_folder, name)
-        if not os.path.exists(target):
+        if not os.path.exists(target) and os.path.exists(os.path.join(case_folder, name)):
             os.symlink(os.path.abspath(os.path.join(case_folder, name)), target)
     with open(os.path.join(run_folder, "run.log"), "w") as handle:
         handle.write("PASS loopback from the model\n")
