@@ -163,5 +163,65 @@ class StreamTest(unittest.TestCase):
         self.assertEqual(model.counter_value("UPSTREAM_LOSS", 1 << 40, 0), 1)
 
 
+
+def writes(*entries):
+    """Accesses from (ready clock, address, data) with register timing."""
+    return [Access(clock - 3, clock, True, address, data, 0xF) for clock, address, data in entries]
+
+
+class ControlTest(unittest.TestCase):
+    def model(self, accesses, beats=()):
+        return SegmentModel(list(beats), accesses, observed=False).run()
+
+    def test_preset_runs_exactly_preset_clocks(self):
+        accesses = writes((3, spec.PRESET_LO, 100), (7, spec.CTRL, 1), (11, spec.COMMAND, spec.START))
+        model = self.model(accesses)
+        self.assertFalse(model.running(11))
+        self.assertTrue(model.running(12))
+        self.assertTrue(model.running(111))
+        self.assertFalse(model.running(112))
+
+    def test_stop_in_last_running_clock_and_after(self):
+        base = writes((3, spec.PRESET_LO, 100), (7, spec.CTRL, 1), (11, spec.COMMAND, spec.START))
+        model = self.model(base + writes((111, spec.COMMAND, spec.STOP)))
+        self.assertFalse(model.accesses[-1].expect_error)
+        model = self.model(base + writes((112, spec.COMMAND, spec.STOP)))
+        self.assertTrue(model.accesses[-1].expect_error)
+        model = self.model(base + writes((111, spec.COMMAND, spec.START)))
+        self.assertTrue(model.accesses[-1].expect_error)
+
+    def test_refused_commands(self):
+        model = self.model(writes((3, spec.COMMAND, spec.START), (7, spec.COMMAND, spec.START | spec.CLEAR),
+                                  (11, spec.COMMAND, 0), (15, spec.COMMAND, spec.CLEAR),
+                                  (19, spec.CTRL, 1), (23, spec.COMMAND, spec.START),
+                                  (23 + 256, spec.COMMAND, spec.START), (23 + 260, spec.GATE, 5),
+                                  (23 + 264, spec.CTRL, 0x101)))
+        self.assertEqual([access.expect_error for access in model.accesses],
+                         [True, True, False, False, False, True, False, True, False])
+
+    def test_clear_loads_its_own_clock(self):
+        rng = np.random.default_rng(2)
+        beats = gen.beats_for([gen.Event(1000 + 64 * index, 1, kind=0) for index in range(3)], rng, 20, spacing=4)
+        model = self.model(writes((3, spec.CTRL, 1), (25, spec.COMMAND, spec.CLEAR)), beats)
+        self.assertEqual([clock for clock, _beat in model.records], [21, 25, 29])
+        self.assertEqual(model.counter_value("RECORDS", 40, 0), 2)
+        self.assertEqual(model.counter_value("RECORDS", 40, 4), 3)
+
+    def test_status_write_one_to_clear(self):
+        rng = np.random.default_rng(3)
+        beats = gen.beats_for([gen.Event(1000, 1, flags=spec.AFTER_LOSS)], rng, 20)
+        model = self.model(writes((3, spec.CTRL, 1), (21, spec.STATUS, spec.LOST)), beats)
+        self.assertTrue(model.lost_visible(30, 0))
+        model = self.model(writes((3, spec.CTRL, 1), (22, spec.STATUS, spec.LOST)), beats)
+        self.assertFalse(model.lost_visible(30, 0))
+        self.assertTrue(model.lost_visible(30, 1))
+
+    def test_register_clamps(self):
+        model = self.model(writes((3, spec.PREDELAY, 0), (7, spec.ROSSI_SHIFT, 7), (11, spec.GATE, 0x12345)))
+        self.assertEqual(model.config["predelay"], 1)
+        self.assertEqual(model.config["rossi_shift"], 6)
+        self.assertEqual(model.config["gate"], 0x345)
+
+
 if __name__ == "__main__":
     unittest.main()

@@ -11,7 +11,7 @@ CLOCK_HZ = 500e6
 NEUTRON = record_spec.CLASS_NEUTRON
 GAMMA = record_spec.CLASS_GAMMA
 
-# Induced-fission multiplicity of Cf-252, probabilities of 0 to 8 neutrons
+# Spontaneous-fission multiplicity of Cf-252, probabilities of 0 to 8 neutrons
 CF252_MULTIPLICITY = (0.002, 0.026, 0.127, 0.273, 0.304, 0.185, 0.066, 0.015, 0.002)
 
 
