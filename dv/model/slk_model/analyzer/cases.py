@@ -432,6 +432,10 @@ def commands(seed=1):
     # Done, then a preset cycle stopped in its last running clock
     test.after_done(100)
     test.read(spec.STATUS)
+    test.command(spec.STOP)
+    test.command(spec.CLEAR)
+    test.read(spec.STATUS)
+    test.wait(spec.CLEAR_CLOCKS)
     test.ctrl(False)
     test.configure(preset_lo=300)
     test.ctrl(True, spec.CTRL_IRQ_DONE)

@@ -248,6 +248,9 @@ def check_invariants(report, segment, accesses, drops_at_least=0):
     if drops is not None and drops < drops_at_least:
         report.mismatch(f"segment {segment}: HISTORY_DROPS {drops}, but at least {drops_at_least} events "
                         f"could not fit in the history")
+    status = values.get(spec.STATUS)
+    if drops_at_least and (status is None or not status & spec.LOST):
+        report.mismatch(f"segment {segment}: LOST is not set at the end after the history dropped events")
     truncated = counter("ROSSI_TRUNCATED")
     if truncated is not None and triggers is not None and truncated > triggers:
         report.mismatch(f"segment {segment}: ROSSI_TRUNCATED {truncated} exceeds TRIGGERS {triggers}")

@@ -109,25 +109,21 @@ def merge(*groups):
     return events
 
 
-def correlated_pairs(events, low, high, triggers=None):
-    """The generator's own count of same-chain pairs (i before j) with low <= Tj - Ti < high.
+def correlated_pairs(events, low, high):
+    """The generator's own count of correlated pairs for each event as the later of the pair.
 
-    Only triggers j whose index is in triggers count when it is given.
+    A pair is two events of one chain with low <= Tj - Ti < high, which for the gate
+    bounds 64 P and 64 (P + G) is the R+A gate of trigger j.
     """
+    counts = np.zeros(len(events), dtype=np.int64)
     chains = {}
     for index, event in enumerate(events):
-        if event.chain >= 0:
-            chains.setdefault(event.chain, []).append(index)
-    allowed = None if triggers is None else set(triggers)
-    total = 0
-    for members in chains.values():
-        for position, j in enumerate(members):
-            if allowed is not None and j not in allowed:
-                continue
-            for i in members[:position]:
-                if low <= events[j].time - events[i].time < high:
-                    total += 1
-    return total
+        if event.chain < 0:
+            continue
+        earlier = chains.setdefault(event.chain, [])
+        counts[index] = sum(1 for other in earlier if low <= event.time - events[other].time < high)
+        earlier.append(index)
+    return counts
 
 
 # Placed patterns

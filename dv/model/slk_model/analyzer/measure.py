@@ -11,6 +11,7 @@ from scipy.optimize import curve_fit
 
 from . import check
 from . import files
+from . import generator as gen
 from . import spec
 
 UNITS = spec.UNITS_PER_SAMPLE
@@ -162,22 +163,15 @@ def measure_uncorrelated(run, figures):
 
 
 def correlated_pairs(model, chains, config):
-    """The generator's own correlated pairs in the R+A gate of each counted trigger."""
-    low = UNITS * config["predelay"]
-    high = UNITS * (config["predelay"] + config["gate"])
-    labels = [chains[record] for record in model.stored_record]
-    pairs = np.zeros(len(labels), dtype=np.int64)
-    members = {}
-    for index, label in enumerate(labels):
-        if model.stored_breaks[index]:
-            members = {}
-        if label < 0:
-            continue
-        earlier = members.setdefault(label, [])
-        if model.stored_counted[index]:
-            pairs[index] = sum(1 for other in earlier
-                               if low <= model.stored_times[index] - model.stored_times[other] < high)
-        earlier.append(index)
+    """The generator's count of correlated pairs in the R+A gate of every stored event."""
+    events = [gen.Event(time, chain=chains[record]) for time, record in zip(model.stored_times, model.stored_record)]
+    pairs = np.zeros(len(events), dtype=np.int64)
+    first = 0
+    for index in range(len(events) + 1):
+        if index == len(events) or model.stored_breaks[index] and index > first:
+            pairs[first:index] = gen.correlated_pairs(events[first:index], UNITS * config["predelay"],
+                                                      UNITS * (config["predelay"] + config["gate"]))
+            first = index
     return pairs
 
 
