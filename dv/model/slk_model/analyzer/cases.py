@@ -225,6 +225,7 @@ def registers(seed=1):
     test.ctrl(True)
     test.write(spec.GATE, 77)
     test.write(spec.ROSSI_SHIFT, 1, 0x1)
+    test.write(spec.LONG_DELAY, 1, 0x0)
     test.read(spec.GATE)
     test.ctrl(False)
     test.write(spec.GATE, 77)
@@ -499,10 +500,11 @@ def preset_drain(seed=1):
 def clear_readback(seed=1):
     test = Case("clear_readback", seed)
     test.meta["checks"] = ["CLEAR zeroes counters and bins", "CLEARING lasts 256 clocks",
-                           "a counter loads the increment of the CLEAR clock"]
+                           "a CLEAR keeps the counts of records from L_COUNT clocks before it"]
     test.start_cycle(preset=20000, **SHORT)
-    events = gen.background(test.rng, 10e6, 3_000_000 * UNITS, duration_units=60000 * UNITS)
-    test.send(events, test.clock + 10)
+    events = gen.background(test.rng, 10e6, 3_000_000 * UNITS, duration_units=21000 * UNITS)
+    clock = test.send(events, test.clock + 10)
+    test.at(clock + 100)
     test.after_done(100)
     test.read(spec.STATUS)
     test.read_counters()
@@ -510,18 +512,25 @@ def clear_readback(seed=1):
         for index in range(4):
             test.read(base + 4 * index)
 
-    # Clear while records keep arriving, and read during and after the sweep
-    clear = test.command(spec.CLEAR)
-    test.read(spec.STATUS)
-    for name in ("RECORDS", "STORED", "SUM_RA"):
-        test.read(spec.COUNTER_OFFSET[name])
-        test.read(spec.COUNTER_OFFSET[name] + 4)
-    test.read(spec.HIST_RA)
-    test.read(spec.HIST_ROSSI + 4)
-    test.at(clear.ready + spec.CLEAR_CLOCKS - 2)
-    test.read(spec.STATUS)
-    test.read(spec.STATUS)
-    test.read(spec.HIST_RA + 4)
+    # Records whose counts reach the counters just before, in and after the clock of each CLEAR
+    time = 3_100_000 * UNITS
+    for offsets in ((4, 2), (3, 1)):
+        clear_ready = test.clock + 20 + 3
+        for offset in offsets:
+            test.send([gen.Event(time, 6)], clear_ready - spec.L_COUNT - offset - 1 + spec.L_COUNT)
+            time += 100 * UNITS
+        test.at(clear_ready - 3)
+        clear = test.command(spec.CLEAR)
+        test.read(spec.STATUS)
+        for name in ("RECORDS", "STORED", "SUM_RA"):
+            test.read(spec.COUNTER_OFFSET[name])
+            test.read(spec.COUNTER_OFFSET[name] + 4)
+        test.read(spec.HIST_RA)
+        test.read(spec.HIST_ROSSI + 4)
+        test.at(clear.ready + spec.CLEAR_CLOCKS - 2)
+        test.read(spec.STATUS)
+        test.read(spec.STATUS)
+        test.read(spec.HIST_RA + 4)
     test.finish()
     return test
 

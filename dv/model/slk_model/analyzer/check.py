@@ -104,9 +104,7 @@ class SegmentCheck:
                     spec.REGISTER_CLOCKS - 2
                 if waits != wanted:
                     report.mismatch(f"{self.where(access)}: {waits} wait states, expected {wanted}")
-            if access.ambiguous_error:
-                self.counts["skipped"] += 1
-            elif bool(access.error) != bool(access.expect_error):
+            if bool(access.error) != bool(access.expect_error):
                 report.mismatch(f"{self.where(access)}: pslverr {int(bool(access.error))}, "
                                 f"expected {int(bool(access.expect_error))}")
             if access.write:

@@ -4,7 +4,7 @@ import numpy as np
 
 from . import spec
 
-# Clocks of latency, past the record clock, within which a counter or LOST may follow a record
+# Clocks within which RUN_CLOCKS may follow its clocks, and LOST a record that sets it
 COUNTER_LAG_MAX = 24
 MASK32 = 0xFFFFFFFF
 
@@ -76,7 +76,6 @@ class Access:
         self.line = line
         self.expect_error = None
         self.expect = None
-        self.ambiguous_error = False
 
     def describe(self):
         kind = "W" if self.write else "R"
@@ -529,12 +528,6 @@ class SegmentModel:
                 self.w1c.append((clock, bits))
             return True
         if self.enabled(clock):
-            if strobe == 0:
-                # Open in the specification: refused as a configuration write, or a no-op
-                access.ambiguous_error = True
-                if self.observed and access.error is not None:
-                    return not access.error
-                raise Ambiguous(f"{access.describe()}: empty strobes to a configuration register while enabled")
             return False
         name, *_ = spec.CONFIG_BY_OFFSET[address]
         self.config[name] = spec.clamp_field(name, spec.merge(self.config[name], data, strobe))
@@ -781,6 +774,9 @@ class SegmentModel:
                     return Expect.any("engine counter crossing a word"), Expect.any("engine counter crossing a word")
                 return (Expect.range(low & MASK32, high & MASK32, "engine counter in a cycle"),
                         Expect.exact(low >> 32))
+            if name in spec.INPUT_COUNTERS:
+                value = self.counter_value(name, clock, spec.L_COUNT)
+                return Expect.exact(value), Expect.exact(value >> 32)
             values = {lag: self.counter_value(name, clock, lag) for lag in range(COUNTER_LAG_MAX + 1)}
             return (Expect.choice(name, values),
                     Expect.choice(name, {lag: value >> 32 for lag, value in values.items()}))
@@ -852,8 +848,9 @@ class SegmentModel:
         """Every counter and histogram bin after the last cycle is done and traffic has settled."""
         clock = 1 << 62
         values = {}
-        for name in spec.INPUT_COUNTERS + ("RUN_CLOCKS",):
-            values[name] = self.counter_value(name, clock, 0)
+        for name in spec.INPUT_COUNTERS:
+            values[name] = self.counter_value(name, clock, spec.L_COUNT)
+        values["RUN_CLOCKS"] = self.counter_value("RUN_CLOCKS", clock, 0)
         for name in spec.ENGINE_COUNTERS:
             values[name] = self.engine_bounds(clock, name)[1]
         histograms = {}

@@ -14,6 +14,7 @@ COUNTER_MASK = (1 << 64) - 1
 
 # Clocks seen at the ports
 L_WARM = 4
+L_COUNT = 3
 REGISTER_CLOCKS = 4
 HISTOGRAM_CLOCKS = 6
 CLEAR_CLOCKS = 256
