@@ -3,3 +3,5 @@ rtl/checkers/slk_analyzer_history_checker.sv
 rtl/checkers/slk_analyzer_histogram_checker.sv
 rtl/checkers/slk_analyzer_input_checker.sv
 rtl/checkers/slk_analyzer_registers_checker.sv
+rtl/checkers/slk_analyzer_gates_checker.sv
+rtl/checkers/slk_analyzer_rossi_checker.sv

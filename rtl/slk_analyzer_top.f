@@ -12,3 +12,5 @@ rtl/slk_analyzer_history.sv
 rtl/slk_analyzer_histogram.sv
 rtl/slk_analyzer_counters.sv
 rtl/slk_analyzer_registers.sv
+rtl/slk_analyzer_gates.sv
+rtl/slk_analyzer_rossi.sv
