@@ -24,7 +24,11 @@ module slk_tb_apb_monitor #(
 
   assign setup = psel && !penable;
   assign access = psel && penable;
+
+  // Both compares are constant for the default, empty range
+  // verilator lint_off UNSIGNED
   assign long_access = paddr >= LONG_ACCESS_LOW && paddr < LONG_ACCESS_HIGH;
+  // verilator lint_on UNSIGNED
 
   // Slave outputs in reset
   reset_quiet :
