@@ -8,10 +8,30 @@ ANALYZER_TESTS :=
 
 # Directed cases in make test: case, seeds, simulators, cycle limit
 ANALYZER_DIRECTED := \
-	registers:1,2:team,verilator:40000
+	registers:1,2:team,verilator:20000 \
+	basic:1,2:team,verilator:80000 \
+	commands:1,2:team,verilator:30000 \
+	preset_drain:1,2:team,verilator:30000 \
+	clear_readback:1,2:team,verilator:50000 \
+	config_between_cycles:1,2:team,verilator:90000 \
+	sticky_irq:1,2:team,verilator:30000 \
+	reset_mid_traffic:1,2:team,verilator:30000 \
+	framing_order:1,2:team,verilator:20000 \
+	gate_edges:1,2:team,verilator:20000 \
+	multiplicity_255:1,2:team,verilator:50000 \
+	rossi_truncation:1,2:team,verilator:20000 \
+	m1_time_range:1,2:team,verilator:30000 \
+	m2_equal_times:1,2:team,verilator:30000 \
+	m4_histogram_reads:1,2:team,verilator:90000 \
+	m5_after_loss:1,2:team,verilator:20000 \
+	history_full:1,2:team,verilator:250000
 
-# Measurement cases in make measure, on the team simulator: case, cycle limit
-ANALYZER_MEASURED :=
+# Measurement cases in make measure, on the team simulator: case, cycle limit.
+# The histogram reads and the full history of make test are measured as well.
+ANALYZER_MEASURED := \
+	rate:4000000 \
+	physics_uncorrelated:700000 \
+	physics_correlated:2000000
 
 # Register one case
 # $(1) case, $(2) seeds, $(3) simulators, $(4) cycle limit
@@ -60,7 +80,7 @@ system_correlated_SEEDS := 1 2
 system_correlated_SIMS := team
 system_correlated_DUT := slk_top slk_analyzer_top
 system_correlated_PRE := $(ANALYZER_CASES)/$(SYSTEM_CASE)/cmds.txt
-system_correlated_ARGS := +case=$(ANALYZER_CASES)/$(SYSTEM_CASE) +out=$$$$dir +max_clocks=400000
+system_correlated_ARGS := +case=$(ANALYZER_CASES)/$(SYSTEM_CASE) +out=$$$$dir +max_clocks=100000
 
 # Case files from the Python model
 $(ANALYZER_CASES)/%/cmds.txt: $(ANALYZER_MODEL_FILES)
@@ -135,7 +155,7 @@ measure-analyzer_$(1): check-analyzer_$(1)-team-1
 .PHONY: measure-analyzer_$(1)
 endef
 
-ANALYZER_MEASURE_CASES := $(foreach entry,$(ANALYZER_MEASURED),$(call top_field,$(entry),1))
+ANALYZER_MEASURE_CASES := $(foreach entry,$(ANALYZER_MEASURED),$(call top_field,$(entry),1)) m4_histogram_reads history_full
 $(foreach case,$(ANALYZER_MEASURE_CASES),$(eval $(call analyzer_measure,$(case))))
 
 measure-analyzer: $(addprefix measure-analyzer_,$(ANALYZER_MEASURE_CASES))
