@@ -231,7 +231,7 @@ module slk_analyzer_registers
     if (write_q && kind_q == KIND_REGISTER) begin
       case (word_q)
         WORD_COMMAND: begin
-          refused = !$onehot0(command_bits) ||
+          refused = (command_bits & (command_bits - COMMAND_W'(1))) != '0 ||
               (command_bits[COMMAND_START] &&
                (!enable_q || cycle_next != CYCLE_IDLE || clear_count_next != '0)) ||
               (command_bits[COMMAND_STOP] && cycle_next != CYCLE_RUNNING) ||
