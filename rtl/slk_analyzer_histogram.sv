@@ -18,6 +18,7 @@ module slk_analyzer_histogram
   localparam int unsigned LANE_W = $clog2(LANES);
   localparam int unsigned SLOT_W = BIN_VALUE_W;
   localparam int unsigned WORD_W = LANES * SLOT_W;
+  localparam int unsigned LOW_W = VALUE_WIDTH / 2;
 
   // Refuse shapes the macros cannot hold
   if ((BINS != 2 * WORDS && BINS != 4 * WORDS) || VALUE_WIDTH < 2
@@ -59,7 +60,9 @@ module slk_analyzer_histogram
   word_t                           ram_data_q;
   word_t                           base_word;
   value_t                          base_value;
+  logic                            low_full;
   logic                            at_maximum;
+  value_t                          next_value;
   word_t                           updated_word;
 
   // Host read pipeline
@@ -69,7 +72,8 @@ module slk_analyzer_histogram
   word_address_t                   host_word_q;
   lane_t                           host_lane_q;
   logic                            host_hit_q;
-  word_t                           host_word_data;
+  logic                            host_hit_now;
+  value_t                          host_bin_value;
   logic          [BIN_VALUE_W-1:0] host_value;
 
   // Clear sweep
@@ -131,20 +135,38 @@ module slk_analyzer_histogram
     ram_data_q <= read_data;
   end
 
-  // Add one to the bin unless it is at its maximum
+  // Take the newest copy of the word
+  // The bin's value is picked lane first and apart from the whole word, which
+  // keeps the wide select off the adder's path.
   always_comb begin
     if (stage2_hit_newer_q) begin
-      base_word = last_write_data_q;
+      base_word  = last_write_data_q;
+      base_value = last_write_data_q[stage2_lane_q][VALUE_WIDTH-1:0];
     end else if (stage2_hit_older_q) begin
-      base_word = earlier_write_data_q;
+      base_word  = earlier_write_data_q;
+      base_value = earlier_write_data_q[stage2_lane_q][VALUE_WIDTH-1:0];
     end else begin
-      base_word = ram_data_q;
+      base_word  = ram_data_q;
+      base_value = ram_data_q[stage2_lane_q][VALUE_WIDTH-1:0];
     end
-    base_value = base_word[stage2_lane_q][VALUE_WIDTH-1:0];
-    at_maximum = &base_value;
+  end
+
+  // Add one in two halves unless the bin is at its maximum
+  // The upper half adds one at the same time as the lower and takes it only
+  // when the lower half is full, so no carry runs through both halves.
+  always_comb begin
+    low_full   = &base_value[LOW_W-1:0];
+    at_maximum = low_full && &base_value[VALUE_WIDTH-1:LOW_W];
+    next_value = base_value;
+    if (!at_maximum) begin
+      next_value[LOW_W-1:0] = base_value[LOW_W-1:0] + 1'b1;
+    end
+    if (low_full && !at_maximum) begin
+      next_value[VALUE_WIDTH-1:LOW_W] = base_value[VALUE_WIDTH-1:LOW_W] + 1'b1;
+    end
     updated_word = base_word;
     updated_word[stage2_lane_q] = '0;
-    updated_word[stage2_lane_q][VALUE_WIDTH-1:0] = at_maximum ? base_value : base_value + 1'b1;
+    updated_word[stage2_lane_q][VALUE_WIDTH-1:0] = next_value;
   end
 
   // Write back the increment, or a zero word of the sweep
@@ -201,21 +223,20 @@ module slk_analyzer_histogram
     host_hit_q  <= write_enable && write_address == host_word;
   end
 
-  // Take the newest copy of the word: this clock's write, last clock's, or the RAM
+  // Take the newest copy of the bin: this clock's write, last clock's, or the RAM
   always_comb begin
-    if (write_enable && write_address == host_word_q) begin
-      host_word_data = write_data;
+    host_hit_now = write_enable && write_address == host_word_q;
+    if (host_hit_now && !host.clear && host_lane_q == stage2_lane_q) begin
+      host_bin_value = next_value;
+    end else if (host_hit_now) begin
+      host_bin_value = write_data[host_lane_q][VALUE_WIDTH-1:0];
     end else if (host_hit_q) begin
-      host_word_data = last_write_data_q;
+      host_bin_value = last_write_data_q[host_lane_q][VALUE_WIDTH-1:0];
     end else begin
-      host_word_data = read_data;
+      host_bin_value = read_data[host_lane_q*SLOT_W+:VALUE_WIDTH];
     end
-  end
-
-  // Pick the bin from its word
-  always_comb begin
     host_value = '0;
-    host_value[VALUE_WIDTH-1:0] = host_word_data[host_lane_q][VALUE_WIDTH-1:0];
+    host_value[VALUE_WIDTH-1:0] = host_bin_value;
   end
 
   always_ff @(posedge clk) begin
