@@ -574,3 +574,314 @@ of which passed.
      - all 13 reached, the fewest being ``cover_reset_while_valid`` (2,
        one from each seed of ``reset_mid_traffic``) and
        ``cover_partial_strobe`` (25)
+
+Multiplicity analyzer
+---------------------
+
+The analyzer is verified at the ports of ``slk_analyzer_top`` by its own
+testbench, ``slk_tb_analyzer_top``, and the transaction-level model in
+``slk_model.analyzer``. For each case the model writes the register commands
+and the stream beats, each with its clock. The testbench replays them, checks
+the bus protocols and the fixed wait states on every clock, and logs every
+completed APB access, every beat the analyzer takes and every change of
+``irq``. The checker then runs the model on what was logged (the beats that
+were transferred and the writes that completed, in their clocks) and compares
+every read, every ``pslverr`` and every ``irq`` change. A run passes only when
+the simulator, the testbench and the checker all pass. The bound checkers of
+``rtl/slk_analyzer_checkers.f`` are compiled into every team simulator and
+Verilator run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - What it runs
+   * - ``make test``
+     - the analyzer cases and ``system_correlated`` with the other tests
+   * - ``make test-analyzer_<case>``
+     - one case on its simulators and seeds, for example
+       ``make test-analyzer_gate_edges``
+   * - ``make check-analyzer_<case>-<simulator>-<seed>``
+     - one run and its check
+   * - ``make test-system_correlated``
+     - the system test
+   * - ``make measure-analyzer``
+     - the analyzer's measurement runs and their figures, also part of
+       ``make measure``
+   * - ``make test-analyzer-icarus``
+     - every analyzer case on Icarus through a written-out netlist
+
+The case files are written into ``build/analyzer/cases/<case>/`` by
+``python -m slk_model.analyzer.cases``. A run leaves ``run.log``,
+``analyzer_apb.txt``, ``beats_log.txt``, ``irq.txt``, the checker's log
+``slk_model.analyzer.check.log``, links to the case files and ``result`` in
+``build/test/analyzer_<case>/<simulator>/<seed>/``.
+
+Testbench modules
+~~~~~~~~~~~~~~~~~
+
+The analyzer's testbench reuses the block's sequencer and APB monitor and
+follows the same rules: plain modules, outputs driven from the edge that
+starts a clock, and the same files for all three simulators.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Role
+   * - ``slk_tb_analyzer_top``
+     - clock, ``slk_analyzer_top``, cycle limit, progress, end of run and
+       verdict
+   * - ``slk_tb_sequencer``
+     - reads ``cmds.txt`` as for the block, owns ``rst_n`` and the clock
+       count *t*, and gives an access to the histogram windows 6 clocks
+   * - ``slk_tb_analyzer_apb_master``
+     - APB transfers that wait for ``pready``, count the wait states, check
+       ``pslverr`` and write ``analyzer_apb.txt``
+   * - ``slk_tb_axis_source``
+     - replays ``beats.txt`` on the AXI4-Stream input
+   * - ``slk_tb_beat_logger``, ``slk_tb_irq_logger``
+     - write ``beats_log.txt`` and ``irq.txt``
+   * - ``slk_tb_apb_monitor``, ``slk_tb_analyzer_axis_monitor``
+     - concurrent assertions and cover points on the ports, bound in by
+       ``slk_tb_analyzer_bind.sv``
+   * - ``slk_tb_analyzer_netlist``
+     - ``slk_analyzer_top`` wrapper around the netlist that Yosys writes for
+       Icarus
+
+Files
+~~~~~
+
+The clock count *t* restarts at 0 after every ``RESET``, as in the block's
+testbench, and every log gets a line ``RESET`` when a commanded reset starts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Written by
+     - Contents
+   * - ``cmds.txt``
+     - model
+     - the block's command language with the analyzer's addresses; ``SYNC``
+       and ``READY`` have no effect here
+   * - ``beats.txt``
+     - model
+     - ``<t> <tlast> <tdata>`` per beat, ``tdata`` as 32 hex digits with bit
+       127 first, and ``RESET`` where the next reset segment starts
+   * - ``case.json``
+     - model
+     - seed, kind of case, which checks are exact, tolerances
+   * - ``analyzer_apb.txt``
+     - testbench
+     - ``<setup t> <ready t> <W|R> 0x<addr> 0x<data> 0x<strb> <pslverr>`` per
+       completed access, with the write data for ``W`` and ``prdata`` for
+       ``R``
+   * - ``beats_log.txt``
+     - testbench
+     - ``<t> <tlast> <tdata>`` per transferred beat
+   * - ``irq.txt``
+     - testbench
+     - ``<t> <level>`` whenever ``irq`` in clock *t* differs from the clock
+       before
+
+The source raises ``s_axis_tvalid`` with a beat in its clock, or in the clock
+after the previous beat was transferred if that is later, and holds it until
+it is transferred. When a commanded reset starts, the rest of the segment is
+discarded and the source moves to the next one. A register access occupies 4
+clocks and a histogram-window access (0x1000 to 0x1FFF) 6, and the sequencer
+starts the next command no earlier. The run ends after the clock of ``END``, once the
+source is empty and the last access has completed.
+
+Checks on every run
+~~~~~~~~~~~~~~~~~~~
+
+These checks do not depend on the model. Each is made procedurally in the
+bus-functional models, so Icarus makes them too. The monitors repeat the
+protocol checks as concurrent assertions and also hold the master's own
+request signals and the source's beats stable until the handshake.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interface
+     - Check
+   * - input files
+     - every line of ``cmds.txt`` and ``beats.txt`` parses, ``END`` is
+       present, and no beats are left in a segment the run never reached
+   * - APB
+     - ``pready`` after exactly 2 wait states for a register and 4 for a
+       histogram window, counted over the run with the worst case printed
+   * - APB
+     - ``pready`` and ``pslverr`` only in an access phase, ``pslverr`` only
+       with ``pready``
+   * - APB
+     - ``pready`` and ``pslverr`` low in every clock with ``rst_n`` low, and no
+       transfer abandoned by a reset
+   * - APB
+     - ``pslverr`` as ``W``, ``WE`` or ``RE`` expects, and known read data
+   * - AXI4-Stream
+     - ``s_axis_tready`` high in every clock out of reset and low in every
+       clock with ``rst_n`` low, and no beat transferred in reset
+   * - ``irq``
+     - low in every clock with ``rst_n`` low, never unknown
+   * - whole run
+     - the cycle limit (``+max_clocks``) is not reached
+
+The specification fixes the wait states of registers and histogram windows
+only. An unmapped address outside the windows is held to two wait states, like
+a register.
+
+Cases
+~~~~~
+
+Every case below runs in ``make test`` on the team simulator and on Verilator
+with seeds 1 and 2. The seeds change the random start state of the design and
+``pprot``, and the case files are the same for every seed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Test
+     - Covers
+     - Plan or finding
+   * - ``analyzer_registers``
+     - reset values, clamps, byte strobes, every error response,
+       configuration refused while enabled
+     - register map
+   * - ``analyzer_basic``
+     - one preset cycle of 8 Mcps Poisson traffic with short gates, read out
+       in full
+     - gates, Rossi-alpha
+   * - ``analyzer_commands``
+     - every command in every state, including ``STOP`` in the last running
+       clock of a preset cycle and ``START`` in it
+     - commands and control changes
+   * - ``analyzer_preset_drain``
+     - a preset end while triggers are queued, reads around the end, events
+       while draining
+     - measurement cycle
+   * - ``analyzer_clear_readback``
+     - ``CLEAR`` and read-back, with records whose counts reach the counters
+       just before, in and after the clock of each ``CLEAR``
+     - ``CLEAR`` rule
+   * - ``analyzer_config_between_cycles``
+     - three cycles with other masks, gates and shifts, on records of every
+       class and some rejected flags, histograms adding up across cycles
+     - configuration, selection
+   * - ``analyzer_sticky_irq``
+     - sticky bits, write-one-to-clear by byte, masks and ``irq``
+     - status and interrupt
+   * - ``analyzer_reset_mid_traffic``
+     - a register read and a beat in clock 0, a reset after half a record
+     - reset
+   * - ``analyzer_framing_order``
+     - both framing errors enabled and disabled, order errors, equal times,
+       a wrap of the time stamp
+     - framing, order
+   * - ``analyzer_gate_edges``
+     - events placed exactly on and beside every gate edge and Rossi bin
+       edge, for four settings up to the largest P, G and D
+     - gates, Rossi-alpha
+   * - ``analyzer_multiplicity_255``
+     - R+A and A multiplicities of 255 and more, sums beyond bin 255
+     - top multiplicity bin
+   * - ``analyzer_rossi_truncation``
+     - more than 32 events in a Rossi window, the oldest just outside and on
+       the last bin
+     - truncation
+   * - ``analyzer_m1_time_range``
+     - traffic across 2\ :sup:`37` units, a 5 s gap, gaps just below and at
+       the break
+     - M1
+   * - ``analyzer_m2_equal_times``
+     - runs of equal-time events and pairs half a sample apart
+     - M2
+   * - ``analyzer_m4_histogram_reads``
+     - every bin of every histogram read while counted triggers arrive at
+       16 Mcps
+     - M4
+   * - ``analyzer_m5_after_loss``
+     - after-loss on selected, unselected and masked-out records
+     - M5
+   * - ``analyzer_history_full``
+     - a stream that outruns the engines until the history fills
+     - history and loss
+   * - ``system_correlated``
+     - the system test below, on the team simulator with seeds 1 and 2
+     - M3
+
+Exact and bounded checks
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every register read, every final histogram bin and counter, every ``pslverr``
+and every ``irq`` change is compared exactly with the model, except where the
+specification fixes a value only within bounds:
+
+* A histogram bin or engine counter read during a cycle must lie between the
+  value that is surely final and the value with every counted trigger that has
+  arrived.
+* The end of draining may lie anywhere between the engines' least time and
+  the first read or ``irq`` change that shows ``DONE``.
+* ``RUN_CLOCKS`` and ``LOST`` may follow their events by up to 24 clocks, with
+  one latency for a whole reset segment.
+* Bins read before the first ``CLEAR`` after a reset are not compared.
+* In ``analyzer_history_full``, whether an event is dropped is left open, so
+  the counters and bins that hang on drops are not compared. The checker
+  requires the conservation rules, at least as many drops as the events that
+  surely did not fit, and ``DONE``.
+
+The checker prints how many reads it judged within bounds. It also checks the
+conservation rules of the plan on the last values read of every segment.
+
+System test
+~~~~~~~~~~~
+
+``slk_tb_system`` joins ``slk_top`` and ``slk_analyzer_top`` by the broadcast
+connection of the interface specification: the analyzer's ``s_axis_tvalid``
+is the discriminator's ``m_axis_tvalid`` AND the readout's ``tready``. The
+discriminator side is the block's testbench (ADC lanes, sequencer, APB master,
+``slk_tb_axis_sink`` with random back-pressure and long stalls). The analyzer
+has its own sequencer reading ``analyzer_cmds.txt``, its own reset and its own
+APB master and loggers. The case drives correlated pulses on all 16 lanes. The
+run folder gets both sets of logs, and the run passes only when the block's
+model check (``python -m slk_model.check``) and the analyzer check, on the
+beats the analyzer actually took, both pass.
+
+Measurement runs
+~~~~~~~~~~~~~~~~
+
+``make measure-analyzer`` runs these cases once each on the team simulator,
+checks them against the model like any other run, and prints each figure of
+the analyzer's plan through ``python -m slk_model.analyzer.measure``. A figure
+that misses its target fails the run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Figures
+   * - ``rate``
+     - history drops at 16 Mcps with P + G = 8190, D = 32767 and
+       ``ROSSI_SHIFT`` 6 over at least 100,000 events, then behind a burst of
+       512 records at one record per two clocks; conservation
+   * - ``physics_uncorrelated``
+     - R+A minus A doubles of a Poisson source; conservation
+   * - ``physics_correlated``
+     - doubles against the generator's count of correlated pairs, die-away
+       from a fit to the Rossi histogram; conservation
+   * - ``m4_histogram_reads``
+     - wait states of the histogram reads under full traffic; conservation
+   * - ``history_full``
+     - conservation with drops
+
+Icarus
+~~~~~~
+
+``make test-analyzer-icarus`` runs every case of the two lists above once on
+Icarus, through a flat netlist of ``slk_analyzer_top`` that Yosys writes with
+the slang front end, with the RAM macros as black boxes and their Icarus
+models read as usual. Icarus has no concurrent assertions, so these runs have
+neither the monitors nor the bound checkers. The target is not part of
+``make ci``.
