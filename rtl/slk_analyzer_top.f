@@ -9,8 +9,9 @@ rtl/slk_ram_sp.sv
 rtl/slk_ram_1r1w.sv
 rtl/slk_analyzer_input.sv
 rtl/slk_analyzer_history.sv
+rtl/slk_analyzer_gates.sv
+rtl/slk_analyzer_rossi.sv
 rtl/slk_analyzer_histogram.sv
 rtl/slk_analyzer_counters.sv
 rtl/slk_analyzer_registers.sv
-rtl/slk_analyzer_gates.sv
-rtl/slk_analyzer_rossi.sv
+rtl/slk_analyzer_top.sv
