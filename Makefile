@@ -213,22 +213,26 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_THREADS := $(shell nproc)
 slk_top_PARAMS := NUM_CHANNELS=16
 slk_top_MACROS := fakeram7_256x32:36 fakeregfile_128x64:4
+slk_analyzer_top_LIST := $(ANALYZER_LIST)
+slk_analyzer_top_MACROS := fakeram7_2048x39:1 fakeregfile_128x64:4
 
 # Each top leaves build/synth/TOP with its log, netlist, reports and summary
+synth_list = $(or $($(1)_LIST),$(DESIGN_LIST))
+
 define synth_rules
 synth-$(1):
 	@echo "synth: $(1)"
 	@rm -rf $(BUILD)/synth/$(1) && mkdir -p $(BUILD)/synth/$(1)
-	@$(call SYNTH_RUN,$(1),$(DESIGN_LIST),$(SYNTH_LIBS),$(SYNTH_LEFS),$(SYNTH_CONSTRAINTS),$($(1)_PARAMS),$(SYNTH_DONT_USE),$(BUILD)/synth/$(1),$(SYNTH_THREADS)) \
+	@$(call SYNTH_RUN,$(1),$(call synth_list,$(1)),$(SYNTH_LIBS),$(SYNTH_LEFS),$(SYNTH_CONSTRAINTS),$($(1)_PARAMS),$(SYNTH_DONT_USE),$(BUILD)/synth/$(1),$(SYNTH_THREADS)) \
 	  > $(BUILD)/synth/$(1)/synth.log 2>&1 || { tail -20 $(BUILD)/synth/$(1)/synth.log; echo "FAIL synth $(1)"; exit 1; }
 	@$(call SYNTH_CHECK,$(1),$(BUILD)/synth/$(1),$(BUILD)/synth/$(1)/synth.log,$($(1)_MACROS))
 
 .PHONY: synth-$(1)
 endef
 
-$(foreach top,$(DESIGN_TOPS),$(eval $(call synth_rules,$(top))))
+$(foreach top,$(DESIGN_TOPS) $(ANALYZER_TOPS),$(eval $(call synth_rules,$(top))))
 
-synth: $(addprefix synth-,$(DESIGN_TOPS))
+synth: $(addprefix synth-,$(DESIGN_TOPS) $(ANALYZER_TOPS))
 
 # Layout unit by unit, equivalence of the routed netlists and gate-level checks
 # Past 40,000 cells a unit is laid out at a reduced size: the register file
@@ -242,6 +246,12 @@ slk_channel_layout_MACROS := fakeram7_256x32:2
 slk_event_processor_layout_MACROS := fakeram7_256x32:4
 slk_merger_layout_MACROS := fakeregfile_128x64:4
 slk_registers_layout_PARAMS := NUM_CHANNELS=8
+
+# The analyzer is laid out whole, from its own file list
+slk_analyzer_top_SOURCES := $(MODEL_FILES) $(ANALYZER_FILES)
+pnr_lists = $(or $($(1)_LIST),$(PNR_LISTS))
+pnr_sources = $(or $($(1)_SOURCES),$(PNR_SOURCES))
+
 CELL_EQUIV_LIBS := $(filter-out $(foreach macro,$(MACRO_CELLS),%/$(macro).lib),$(SYNTH_LIBS))
 CELL_MODELS := $(wildcard $(ASAP7)/verilog/stdcell/*RVT*.v) $(ASAP7)/verilog/stdcell/empty.v
 GATE_NETLIST := $(BUILD)/synth/slk_top/netlist.v
@@ -258,7 +268,7 @@ define pnr_rules
 pnr-$(1):
 	@$$(STEP_MARK); dir=$(BUILD)/pnr/$(1); rm -rf $$$$dir; mkdir -p $$$$dir/synth $$$$dir/status; \
 	echo "pnr: $(1) synthesis"; start=$$$$(date +%s); status=0; \
-	{ $(call SYNTH_RUN,$(1),$(PNR_LISTS),$(SYNTH_LIBS),$(SYNTH_LEFS),$(SYNTH_CONSTRAINTS),$($(1)_PARAMS),$(SYNTH_DONT_USE),$$$$dir/synth,$(PNR_THREADS)) \
+	{ $(call SYNTH_RUN,$(1),$(call pnr_lists,$(1)),$(SYNTH_LIBS),$(SYNTH_LEFS),$(SYNTH_CONSTRAINTS),$($(1)_PARAMS),$(SYNTH_DONT_USE),$$$$dir/synth,$(PNR_THREADS)) \
 	  $(call SYNTH_STAGES,$$$$dir/synth/stages) > $$$$dir/synth/synth.log 2>&1 \
 	  && $(call SYNTH_CHECK,$(1),$$$$dir/synth,$$$$dir/synth/synth.log,$($(1)_MACROS)); } || status=$$$$?; \
 	mark $$$$status $$$$start $$$$dir/status/synth; \
@@ -271,7 +281,7 @@ pnr-$(1):
 	routed=$$$$dir/flow/results/asap7/$(1)/base/6_final.v; \
 	if [ -f $$$$routed ]; then \
 	  start=$$$$(date +%s); status=0; \
-	  $(call EQUIV_RUN,$(1),$$$$dir/eq,$$$$routed,$$$$dir/synth/stages,$(CELL_EQUIV_LIBS),$(MACRO_CELLS),$($(1)_PARAMS),$(PNR_SOURCES)) \
+	  $(call EQUIV_RUN,$(1),$$$$dir/eq,$$$$routed,$$$$dir/synth/stages,$(CELL_EQUIV_LIBS),$(MACRO_CELLS),$($(1)_PARAMS),$(call pnr_sources,$(1))) \
 	    || status=$$$$?; \
 	  mark $$$$status $$$$start $$$$dir/status/equivalence; \
 	fi
@@ -280,7 +290,7 @@ pnr-$(1):
 .PHONY: pnr-$(1)
 endef
 
-$(foreach unit,$(PNR_UNITS),$(eval $(call pnr_rules,$(unit))))
+$(foreach unit,$(PNR_UNITS) $(ANALYZER_TOPS),$(eval $(call pnr_rules,$(unit))))
 
 # Netlist of the whole block from make synth, renamed for the testbench wrapper
 $(GATE_DIR)/slk_top_netlist.v: $(GATE_NETLIST)
@@ -321,9 +331,9 @@ pnr-gate: synth-slk_top
 	@$(MAKE) --no-print-directory pnr-gate-reset pnr-gate-top
 
 # Everything of make pnr; it fails on any unmet check
-pnr: $(addprefix pnr-,$(PNR_UNITS)) pnr-gate
+pnr: $(addprefix pnr-,$(PNR_UNITS) $(ANALYZER_TOPS)) pnr-gate
 	@mkdir -p $(BUILD)/pnr
-	@python3 scripts/pnr_summary.py --build $(BUILD) $(addprefix --unit ,$(PNR_UNITS)) \
+	@python3 scripts/pnr_summary.py --build $(BUILD) $(addprefix --unit ,$(PNR_UNITS) $(ANALYZER_TOPS)) \
 	  --gate-run reset --gate-run top_$(GATE_CASE) --out $(BUILD)/pnr/summary.txt
 
 .PHONY: pnr pnr-gate pnr-gate-reset pnr-gate-top
