@@ -258,6 +258,9 @@ GATE_NETLIST := $(BUILD)/synth/slk_top/netlist.v
 GATE_DIR := $(BUILD)/pnr/gate
 GATE_CASE := apply_edge
 GATE_CASE_CLOCKS := 30000
+ANALYZER_GATE_NETLIST := $(BUILD)/synth/slk_analyzer_top/netlist.v
+ANALYZER_GATE_CASE := gate_edges
+ANALYZER_GATE_CASE_CLOCKS := 20000
 
 # Shell function that writes a step's status word and its time in seconds
 # mark STATUS START FILE
@@ -330,13 +333,57 @@ pnr-gate-top: $(GATE_DIR)/slk_top_netlist.v $(TOP_CASES)/$(GATE_CASE)/cmds.txt
 pnr-gate: synth-slk_top
 	@$(MAKE) --no-print-directory pnr-gate-reset pnr-gate-top
 
+# Netlist of the analyzer from make synth, renamed for its testbench wrapper
+$(GATE_DIR)/slk_analyzer_top_netlist.v: $(ANALYZER_GATE_NETLIST)
+	@mkdir -p $(@D)
+	@sed 's/^module slk_analyzer_top(/module slk_analyzer_top_netlist(/' $< > $@
+
+# Analyzer reset from unknown state
+pnr-gate-analyzer-reset: $(ANALYZER_GATE_NETLIST)
+	@$(STEP_MARK); dir=$(GATE_DIR)/analyzer_reset; rm -rf $$dir; mkdir -p $$dir $(GATE_DIR)/status; \
+	echo "pnr: analyzer gate-level reset from unknown state"; start=$$(date +%s); status=0; \
+	$(call SIM_TEAM_RUN,slk_gate_analyzer_reset_tb,$(GATE_SIM_OPTIONS) $(CELL_MODELS) $(MODEL_FILES) \
+	  $(ANALYZER_GATE_NETLIST) dv/gate/slk_gate_analyzer_reset_tb.sv,1,,,$$dir/cache) > $$dir/run.log 2>&1 || status=$$?; \
+	grep -E '^(progress|PASS|FAIL|ERROR)' $$dir/run.log || true; \
+	grep -q '^PASS' $$dir/run.log && ! grep -Eq '^(FAIL|ERROR)' $$dir/run.log || status=1; \
+	mark $$status $$start $(GATE_DIR)/status/analyzer_reset
+
+# One short analyzer case on the netlist, with the port monitors and the model check
+pnr-gate-analyzer-top: $(GATE_DIR)/slk_analyzer_top_netlist.v $(ANALYZER_CASES)/$(ANALYZER_GATE_CASE)/cmds.txt
+	@$(STEP_MARK); run=analyzer_$(ANALYZER_GATE_CASE); dir=$(GATE_DIR)/$$run; rm -rf $$dir; \
+	mkdir -p $$dir $(GATE_DIR)/status; \
+	echo "pnr: analyzer gate-level case $(ANALYZER_GATE_CASE)"; start=$$(date +%s); status=0; \
+	$(call SIM_TEAM_RUN,slk_tb_analyzer_top,$(GATE_SIM_OPTIONS) $(CELL_MODELS) \
+	  $(MODEL_FILES) $(GATE_DIR)/slk_analyzer_top_netlist.v dv/analyzer/slk_tb_analyzer_netlist.sv \
+	  -f dv/analyzer/slk_tb_analyzer_top.f -f dv/analyzer/slk_tb_analyzer_monitors.f,1, \
+	  +case=$(ANALYZER_CASES)/$(ANALYZER_GATE_CASE) +out=$$dir +max_clocks=$(ANALYZER_GATE_CASE_CLOCKS),,$(GATE_DIR)/analyzer_cache) \
+	  > $$dir/run.log 2>&1 || status=$$?; \
+	grep -E '^(PASS|FAIL|ERROR)' $$dir/run.log || true; \
+	for file in cmds.txt analyzer_cmds.txt beats.txt stim.hex truth.json case.json; do \
+	  if [ -e $(ANALYZER_CASES)/$(ANALYZER_GATE_CASE)/$$file ]; then \
+	    ln -sf $(CURDIR)/$(ANALYZER_CASES)/$(ANALYZER_GATE_CASE)/$$file $$dir/; \
+	  fi; \
+	done; \
+	if [ $$status -eq 0 ]; then \
+	  (cd dv/model && $(TOP_PYTHON) -m slk_model.analyzer.check $(CURDIR)/$$dir) > $$dir/check.log 2>&1 || status=$$?; \
+	  grep -v '^model:' $$dir/check.log || true; \
+	  grep -q '^PASS' $$dir/check.log && ! grep -Eq '^(FAIL|ERROR)' $$dir/check.log || status=1; \
+	fi; \
+	grep -q '^PASS' $$dir/run.log && ! grep -Eq '^(FAIL|ERROR)' $$dir/run.log || status=1; \
+	mark $$status $$start $(GATE_DIR)/status/$$run
+
+pnr-gate-analyzer: synth-slk_analyzer_top
+	@$(MAKE) --no-print-directory pnr-gate-analyzer-reset pnr-gate-analyzer-top
+
 # Everything of make pnr; it fails on any unmet check
-pnr: $(addprefix pnr-,$(PNR_UNITS) $(ANALYZER_TOPS)) pnr-gate
+pnr: $(addprefix pnr-,$(PNR_UNITS) $(ANALYZER_TOPS)) pnr-gate $(if $(ANALYZER_TOPS),pnr-gate-analyzer)
 	@mkdir -p $(BUILD)/pnr
 	@python3 scripts/pnr_summary.py --build $(BUILD) $(addprefix --unit ,$(PNR_UNITS) $(ANALYZER_TOPS)) \
-	  --gate-run reset --gate-run top_$(GATE_CASE) --out $(BUILD)/pnr/summary.txt
+	  --gate-run reset --gate-run top_$(GATE_CASE) \
+	  $(if $(ANALYZER_TOPS),--gate-run analyzer_reset --gate-run analyzer_$(ANALYZER_GATE_CASE)) \
+	  --out $(BUILD)/pnr/summary.txt
 
-.PHONY: pnr pnr-gate pnr-gate-reset pnr-gate-top
+.PHONY: pnr pnr-gate pnr-gate-reset pnr-gate-top pnr-gate-analyzer pnr-gate-analyzer-reset pnr-gate-analyzer-top
 
 # Deliberate faults from dv/mutants/mutants.tsv, each run in its own copy of the tree
 MUTANT_JOBS ?= 2
