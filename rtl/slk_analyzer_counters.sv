@@ -12,7 +12,8 @@ module slk_analyzer_counters
     input  logic                                      clear,
     input  logic [      INDEX_W-1:0]                  read_index,
     output logic [             31:0]                  read_low,
-    output logic [             31:0]                  read_high
+    output logic [             31:0]                  read_high,
+    output logic                                      read_carry
 );
 
   localparam int unsigned HALF_W = COUNTER_W / 2;
@@ -28,8 +29,6 @@ module slk_analyzer_counters
   logic [COUNTER_COUNT-1:0][HALF_W-1:0] high_q;
   logic [COUNTER_COUNT-1:0][HALF_W-1:0] low_sum;
   logic [COUNTER_COUNT-1:0]             low_carry;
-  logic [       HALF_W-1:0]             selected_high;
-  logic                                 selected_carry;
 
   // Add the increments
   always_comb begin
@@ -60,17 +59,17 @@ module slk_analyzer_counters
   end
 
   // Read one counter
-  // The carry still in flight belongs to the count, so the high half is read with it added.
+  // The carry still in flight belongs to the count. It is handed out beside the high half
+  // and added by the reader, to keep the add out of the counter select.
   always_comb begin
-    read_low = '0;
-    selected_high = '0;
-    selected_carry = 1'b0;
+    read_low   = '0;
+    read_high  = '0;
+    read_carry = 1'b0;
     if (read_index < INDEX_W'(COUNTER_COUNT)) begin
-      read_low = low_q[read_index];
-      selected_high = high_q[read_index];
-      selected_carry = carry_q[read_index];
+      read_low   = low_q[read_index];
+      read_high  = high_q[read_index];
+      read_carry = carry_q[read_index];
     end
-    read_high = selected_high + HALF_W'(selected_carry);
   end
 
 endmodule

@@ -184,6 +184,8 @@ module slk_analyzer_registers
   logic                 [COUNTER_INDEX_W-1:0]                     counter_index;
   logic                 [               31:0]                     counter_low;
   logic                 [               31:0]                     counter_high;
+  logic                                                           counter_carry;
+  logic                                                           holding_carry_q;
   logic                 [               31:0]                     holding_q;
   logic                 [               31:0]                     read_word;
 
@@ -504,15 +506,18 @@ module slk_analyzer_registers
       .clear(clear_q),
       .read_index(counter_index),
       .read_low(counter_low),
-      .read_high(counter_high)
+      .read_high(counter_high),
+      .read_carry(counter_carry)
   );
 
-  // Hold the high word of the counter read last
+  // Hold the high word of the counter read last, with its carry still to add
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       holding_q <= '0;
+      holding_carry_q <= 1'b0;
     end else if (ready_now && !write_q && !error_q && kind_q == KIND_COUNTER && !word_q[0]) begin
       holding_q <= counter_high;
+      holding_carry_q <= counter_carry;
     end
   end
 
@@ -520,7 +525,7 @@ module slk_analyzer_registers
   always_comb begin
     read_word = '0;
     if (kind_q == KIND_COUNTER) begin
-      read_word = word_q[0] ? holding_q : counter_low;
+      read_word = word_q[0] ? holding_q + 32'(holding_carry_q) : counter_low;
     end else begin
       case (word_q)
         WORD_ID: read_word = ANALYZER_ID;
