@@ -336,9 +336,9 @@ effect in between. So ``pslverr`` also comes from a flop. The commands are
 registered in the same way and act in the ``pready`` clock.
 
 Each 64-bit counter is two 32-bit halves with a carry flop between them. A
-read of the low word takes the high half with the pending carry added into
-the shared holding register, so it equals what one 64-bit counter would
-hold. The gate and Rossi reports are registered once before they are
+read of the low word copies the high half and the pending carry into the
+shared holding register, and a read of the high word returns their sum, so
+the pair equals what one 64-bit counter would hold. The gate and Rossi reports are registered once before they are
 counted, to keep the engines' output logic out of the counter adds. The input strobes
 come from flops and are counted in the clock they arrive, which fixes
 ``L_COUNT``.
