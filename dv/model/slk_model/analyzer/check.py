@@ -31,13 +31,35 @@ class Report:
         print(f"check: {text}", flush=True)
 
 
-def command_clocks(path):
-    """Clock of every RESET and of END in cmds.txt, by segment."""
+def command_plan(path):
+    """Clock of every RESET and of END, and the APB accesses of each segment, from the command file."""
     ends = []
-    for clock, op, _args, _line in top_files.read_commands(path):
+    planned = [[]]
+    for clock, op, args, line in top_files.read_commands(path):
         if op in ("RESET", "END"):
             ends.append(clock)
-    return ends
+            planned.append([])
+        elif op in ("W", "WE", "R", "RE", "RL"):
+            planned[-1].append((op, args[0], line))
+    return ends, planned[:len(ends)]
+
+
+def check_completed(report, number, planned, accesses):
+    """Every planned access has a line in the log, in order, and the log has no other."""
+    for index, (op, address, line) in enumerate(planned):
+        if index >= len(accesses):
+            report.mismatch(f"segment {number}: {len(planned) - index} accesses of the command file, from line "
+                            f"{line}, have no line in analyzer_apb.txt (the run ended early)")
+            return
+        access = accesses[index]
+        if access.write != op.startswith("W") or access.address != address:
+            report.mismatch(f"segment {number}: analyzer_apb.txt line {access.line} is "
+                            f"{'W' if access.write else 'R'} 0x{access.address:04x}, but command line {line} "
+                            f"is {op} 0x{address:04x}")
+            return
+    if len(accesses) > len(planned):
+        report.mismatch(f"segment {number}: analyzer_apb.txt has {len(accesses) - len(planned)} accesses "
+                        f"beyond the command file's")
 
 
 def register_name(address):
@@ -270,7 +292,9 @@ def check_folder(folder, report=None):
     beats = files.read_beats(os.path.join(folder, "beats_log.txt"))
     accesses = files.read_accesses(os.path.join(folder, "analyzer_apb.txt"))
     irq = files.read_irq(os.path.join(folder, "irq.txt"))
-    ends = command_clocks(commands)
+    ends, planned = command_plan(commands)
+    if not any(op == "END" for _clock, op, _args, _line in top_files.read_commands(commands)):
+        report.mismatch(f"{os.path.basename(commands)} has no END")
     segments = len(ends)
     report.info(f"case {meta.get('name')} seed {meta.get('seed')}: {segments} reset segments, "
                 f"{'exact' if exact else 'drops open, checked by invariants'}")
@@ -280,15 +304,17 @@ def check_folder(folder, report=None):
             return report, []
     models = []
     for number in range(segments):
+        check_completed(report, number, planned[number], accesses[number])
         segment = SegmentCheck(report, number, beats[number], accesses[number], irq[number], ends[number], exact)
         model = segment.run()
         models.append(model)
         invariants = check_invariants(report, number, accesses[number],
                                       meta.get("drops_at_least", 0) if number == segments - 1 else 0)
         counts = segment.counts
-        report.info(f"segment {number}: {len(beats[number])} beats, {model.frame_errors and len(model.frame_errors) or 0} "
-                    f"framing errors, {len(model.stored_times)} events stored, {sum(model.stored_counted)} counted, "
-                    f"{counts['reads']} reads, {counts['writes']} writes")
+        stored = (f"{len(model.stored_times)} events stored, {sum(model.stored_counted)} counted"
+                  + ("" if exact else " if nothing were dropped"))
+        report.info(f"segment {number}: {len(beats[number])} beats, {len(model.frame_errors)} framing errors, "
+                    f"{stored}, {counts['reads']} reads, {counts['writes']} writes")
         report.info(f"segment {number}: {counts['ranges']} reads checked within bounds (live bins, engine counters "
                     f"during a cycle, bins before the first CLEAR), {counts['latency']} reads matched with one "
                     f"latency of up to {COUNTER_LAG_MAX} clocks per counter, {counts['skipped']} not compared, "
