@@ -1,14 +1,21 @@
 """Self-tests of the analyzer model."""
 
+import contextlib
+import io
 import os
 import sys
+import tempfile
 import unittest
 
 import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
 
+from slk_model.analyzer import cases  # noqa: E402
+from slk_model.analyzer import check  # noqa: E402
+from slk_model.analyzer import files  # noqa: E402
 from slk_model.analyzer import generator as gen  # noqa: E402
+from slk_model.analyzer import loopback  # noqa: E402
 from slk_model.analyzer import spec  # noqa: E402
 from slk_model.analyzer.model import Access, SegmentModel, engine_results, frame  # noqa: E402
 
@@ -221,6 +228,77 @@ class ControlTest(unittest.TestCase):
         self.assertEqual(model.config["predelay"], 1)
         self.assertEqual(model.config["rossi_shift"], 6)
         self.assertEqual(model.config["gate"], 0x345)
+
+
+
+class CheckerTest(unittest.TestCase):
+    """The checker passes the model's own logs and fails each kind of planted difference."""
+
+    @classmethod
+    def setUpClass(cls):
+        cls.folder = tempfile.TemporaryDirectory()
+        case_folder = os.path.join(cls.folder.name, "case")
+        with contextlib.redirect_stdout(io.StringIO()):
+            cases.m5_after_loss().save(case_folder)
+        cls.run_folder = os.path.join(cls.folder.name, "run")
+        loopback.loopback(case_folder, cls.run_folder)
+        cls.accesses = files.read_accesses(os.path.join(cls.run_folder, "analyzer_apb.txt"))
+        cls.irq = files.read_irq(os.path.join(cls.run_folder, "irq.txt"))
+
+    @classmethod
+    def tearDownClass(cls):
+        cls.folder.cleanup()
+
+    def errors(self, accesses=None, irq=None):
+        files.write_accesses(os.path.join(self.run_folder, "analyzer_apb.txt"), accesses or self.accesses)
+        files.write_irq(os.path.join(self.run_folder, "irq.txt"), irq or self.irq)
+        with contextlib.redirect_stdout(io.StringIO()):
+            report, _models = check.check_folder(self.run_folder)
+        return report.errors
+
+    def changed(self, pick, change):
+        segments = [[access for access in segment] for segment in self.accesses]
+        target = next(access for access in segments[0] if pick(access))
+        copy = files.Access(target.setup, target.ready, target.write, target.address, target.data,
+                            target.strobe, target.error, target.line)
+        change(copy)
+        segments[0][segments[0].index(target)] = copy
+        return segments
+
+    def test_model_logs_pass(self):
+        self.assertEqual(self.errors(), 0)
+
+    def test_bin_off_by_one(self):
+        segments = self.changed(lambda access: access.address == spec.HIST_ROSSI + 4 * 3,
+                                lambda access: setattr(access, "data", access.data + 1))
+        self.assertGreater(self.errors(segments), 0)
+
+    def test_pslverr_flipped(self):
+        segments = self.changed(lambda access: access.write and access.address == spec.COMMAND,
+                                lambda access: setattr(access, "error", not access.error))
+        self.assertGreater(self.errors(segments), 0)
+
+    def test_status_bit(self):
+        segments = self.changed(lambda access: not access.write and access.address == spec.STATUS,
+                                lambda access: setattr(access, "data", access.data ^ spec.WARM))
+        self.assertGreater(self.errors(segments), 0)
+
+    def test_counter(self):
+        segments = self.changed(lambda access: access.address == spec.COUNTER_OFFSET["UPSTREAM_LOSS"],
+                                lambda access: setattr(access, "data", access.data - 1))
+        self.assertGreater(self.errors(segments), 0)
+
+    def test_wait_states(self):
+        segments = self.changed(lambda access: access.address == spec.HIST_A,
+                                lambda access: setattr(access, "ready", access.ready - 1))
+        self.assertGreater(self.errors(segments), 0)
+
+    def test_irq_late(self):
+        irq = [[(clock + (1 if index == 1 else 0), value) for index, (clock, value) in enumerate(self.irq[0])]]
+        self.assertGreater(self.errors(irq=irq), 0)
+
+    def test_missing_access(self):
+        self.assertGreater(self.errors([self.accesses[0][:-1]]), 0)
 
 
 if __name__ == "__main__":
