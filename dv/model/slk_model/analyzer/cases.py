@@ -57,7 +57,7 @@ class Case:
             self.write(spec.CONFIG_OFFSET[name], value)
 
     def ctrl(self, enable, masks=0):
-        self.write(spec.CTRL, (spec.CTRL_ENABLE if enable else 0) | masks)
+        return self.write(spec.CTRL, (spec.CTRL_ENABLE if enable else 0) | masks)
 
     def command(self, bits):
         return self.write(spec.COMMAND, bits)
@@ -667,6 +667,45 @@ def framed(test, events, first_clock, pattern):
         clock, _last, data = beats[index % len(beats)]
         out.append((first_clock + index, int(flag), data))
     return out
+
+
+@case
+def enable_edges(seed=1):
+    test = Case("enable_edges", seed)
+    test.meta["checks"] = ["records and framing errors in the clock of an ENABLE change",
+                           "WARM set by the last record before ENABLE is cleared"]
+    test.configure(**SHORT)
+    test.clear()
+    lookback = spec.lookback(dict(spec.default_config(), **SHORT))
+    time = 95_000_000 * UNITS
+    for round_index in range(2):
+        # Records in the clock of the enabling write and just after it
+        test.at(test.clock + 20)
+        enable = test.ctrl(True, spec.CTRL_IRQ_LOST)
+        test.send([gen.Event(time, 1, flags=spec.AFTER_LOSS)], enable.ready - 1)
+        test.send([gen.Event(time + 10, 2)], enable.ready + 1)
+        test.read(spec.STATUS)
+
+        # A framing error in the clock of a mask-only write, then the anchor and a record that warms up
+        mask = test.ctrl(True, 0)
+        test.send_beats([(mask.ready, 1, 0)])
+        test.send([gen.Event(time + 20, 3)], test.clock + 10)
+        test.at(test.clock + 30)
+
+        # The record that sets WARM lands in the clock of the disabling write or the one before
+        disable_setup = test.clock
+        test.send([gen.Event(time + 10 + lookback, 4)], disable_setup + 3 - 1 - round_index)
+        test.ctrl(False)
+        for _ in range(3):
+            test.read(spec.STATUS)
+        test.read(spec.COUNTER_OFFSET["RECORDS"])
+        test.read(spec.COUNTER_OFFSET["RECORDS"] + 4)
+        test.read(spec.COUNTER_OFFSET["FRAME_ERRORS"])
+        test.read(spec.COUNTER_OFFSET["FRAME_ERRORS"] + 4)
+        time += 10 * lookback
+    test.write(spec.STATUS, spec.LOST)
+    test.finish()
+    return test
 
 
 @case
