@@ -40,6 +40,15 @@ if ! gatesyn ref "${ref_options[@]}" "$@" > "$work/ref.log" 2>&1; then
   exit 1
 fi
 
+# Give the stages the macro boxes
+# The stages instantiate the macros without defining them, and eqcheck then
+# leaves the whole ladder of stages out of its search.
+if [ -d "$work/in/stages" ] && [ -s "$work/in/ref.v.boxes" ]; then
+  for stage in "$work/in/stages"/*.v; do
+    cat "$work/in/ref.v.boxes" >> "$stage"
+  done
+fi
+
 # Show the findings beyond names; the proof keeps every x of the reference free
 grep -Ev '^(wire|memory|module|file|box) ' "$work/in/ref.findings" | sed 's/^/equivalence: finding: /'
 
