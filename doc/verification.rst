@@ -773,6 +773,11 @@ with seeds 1 and 2. The seeds change the random start state of the design and
    * - ``analyzer_sticky_irq``
      - sticky bits, write-one-to-clear by byte, masks and ``irq``
      - status and interrupt
+   * - ``analyzer_enable_edges``
+     - records and framing errors in the clocks of ``ENABLE`` changes and of
+       a mask-only ``CTRL`` write, and the record that sets ``WARM`` in the
+       clock of the disabling write
+     - commands and control changes
    * - ``analyzer_reset_mid_traffic``
      - a register read and a beat in clock 0, a reset after half a record
      - reset

@@ -15,6 +15,7 @@ ANALYZER_DIRECTED := \
 	clear_readback:1,2:team,verilator:50000 \
 	config_between_cycles:1,2:team,verilator:90000 \
 	sticky_irq:1,2:team,verilator:30000 \
+	enable_edges:1,2:team,verilator:20000 \
 	reset_mid_traffic:1,2:team,verilator:30000 \
 	framing_order:1,2:team,verilator:20000 \
 	gate_edges:1,2:team,verilator:20000 \
