@@ -817,6 +817,12 @@ with seeds 1 and 2. The seeds change the random start state of the design and
      - the system test below, on the team simulator with seeds 1 and 2
      - M3
 
+Each case has its own Verilator build of about half a minute, which is most
+of the time the analyzer adds to ``make test``. With ``-j3`` on a shared,
+heavily loaded machine the 70 runs of the 17 cases before ``enable_edges``
+and the system test took 9 minutes 41 seconds of wall time and 12 minutes of
+processor time.
+
 Exact and bounded checks
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -880,6 +886,39 @@ that misses its target fails the run.
      - wait states of the histogram reads under full traffic; conservation
    * - ``history_full``
      - conservation with drops
+
+The latest ``make measure-analyzer`` gave these figures, all within their
+targets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Result
+   * - history drops at 16 Mcps (``rate``)
+     - none over at least 100,000 events
+     - none over 101,711 events at 16.06 Mcps
+   * - history drops behind the 512-record burst (``rate``)
+     - none
+     - none
+   * - conservation (every case)
+     - selected = stored + dropped + order errors, R+A and A sums =
+       ``TRIGGERS``, Rossi sum = ``ROSSI_PAIRS``
+     - holds in all five, including 953 drops of 4,100 events in
+       ``history_full``
+   * - R+A minus A doubles, uncorrelated source
+     - zero within 3 standard deviations
+     - 153, standard deviation 239 (+0.64)
+   * - doubles, correlated source
+     - within 3 standard deviations of the generator's 32,746 pairs
+     - 32,836, standard deviation 1,373 (+0.07)
+   * - Rossi die-away, correlated source
+     - within 5 % of the generator's 20.00 ns
+     - 19.62 ns (-1.9 %)
+   * - histogram read wait states under traffic
+     - exactly 4
+     - 4 on all 1,024 reads
 
 Icarus
 ~~~~~~
