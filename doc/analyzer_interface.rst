@@ -291,6 +291,13 @@ the R+A histogram, one to bin min(*A*\ :sub:`j`, 255) of the A histogram, and
 *RA*\ :sub:`j` and *A*\ :sub:`j` to the 64-bit sums ``SUM_RA`` and ``SUM_A``.
 Uncounted triggers change no histogram or sum.
 
+After a history drop or an upstream loss, once the triggers stored before it
+are finished, the gate engine releases every event stored before the loss.
+The gates of a counted trigger never reach back to the anchor, so no count
+changes. Without the release, a history filled by the A gate of a single
+trigger would stay full, because no further event could be stored to move
+the gate edges on.
+
 Rossi-alpha
 -----------
 
@@ -369,7 +376,8 @@ write completes (the clock with ``pready``). A refused write ends with
      - ends the cycle after this clock
    * - ``CLEAR``
      - not running, not draining
-     - starts the clear sweep; every counter is 0 after this clock
+     - starts the clear sweep; every counter is 0 after this clock; during a
+       sweep it starts the 256 clocks again
    * - change of ``ENABLE`` in ``CTRL``
      - not running, not draining
      - 0 to 1: history empty, next stored event is the anchor; 1 to 0: history
@@ -401,7 +409,8 @@ four. A write takes effect at the end of the clock with ``pready``. A register
 read returns the contents as they stand in the clock before the one with
 ``pready``. ``pstrb`` selects the bytes written; a write with ``pstrb`` = 0 to
 a writable register is a legal no-op, and command and write-one-to-clear bits
-are taken only from enabled bytes.
+are taken only from enabled bytes. A write of a configuration register while
+``ENABLE`` is 1 is refused whatever ``pstrb`` is.
 
 ``pslverr`` is asserted with ``pready`` when:
 
@@ -517,7 +526,11 @@ before it returns whatever the holding register holds. Counters do not wrap
 in practice (2\ :sup:`64` clocks is over a thousand years) and are cleared by
 ``CLEAR`` and reset. In the clock in which ``CLEAR`` takes effect a counter
 loads that clock's increment, so no event is lost between the clear and the
-next read.
+next read. The counts of a record (``RECORDS`` to ``UPSTREAM_LOSS`` and
+``TRIGGERS``) reach the counters in clock *t*\ :sub:`r` + ``L_COUNT``, and
+those of a framing error ``L_COUNT`` clocks after its beat, so a ``CLEAR``
+that takes effect in clock *c* keeps the counts of the records with
+*t*\ :sub:`r` >= *c* - ``L_COUNT``.
 
 .. list-table::
    :header-rows: 1
@@ -645,6 +658,10 @@ Latency constants
    * - ``L_WARM``
      - 4 clocks
      - from a record's clock to the change of ``WARM`` it causes
+   * - ``L_COUNT``
+     - 3 clocks
+     - from a record's clock to the clock in which its counts reach the
+       counters
    * - register access
      - 2 wait states
      - APB access to any register
