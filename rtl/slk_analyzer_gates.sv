@@ -2,7 +2,9 @@
 
 module slk_analyzer_gates
   import slk_analyzer_pkg::*;
-(
+#(
+    parameter int unsigned DEPTH = HISTORY_DEPTH
+) (
     input logic clk,
     input logic rst_n,
 
@@ -152,7 +154,7 @@ module slk_analyzer_gates
     capture = all_stopped && (!result_valid_q || result_finish);
     load = control.enable && trigger.valid && (!current_valid_q || capture);
     trigger.ready = load;
-    stale_break = trigger.index - break_index_q >= HISTORY_PTR_W'(HISTORY_DEPTH);
+    stale_break = trigger.index - break_index_q >= HISTORY_PTR_W'(DEPTH);
     release_due = release_pending_q && !slk_ptr_before(trigger.index, release_index_q);
   end
 

@@ -4,7 +4,8 @@ module slk_analyzer_histogram
   import slk_analyzer_pkg::*;
 #(
     parameter int unsigned BINS = MULT_BINS,
-    parameter int unsigned VALUE_WIDTH = BIN_VALUE_W
+    parameter int unsigned VALUE_WIDTH = BIN_VALUE_W,
+    parameter int unsigned WORDS = 128
 ) (
     input logic                          clk,
     input logic                          rst_n,
@@ -12,7 +13,6 @@ module slk_analyzer_histogram
           slk_analyzer_host_if.histogram host
 );
 
-  localparam int unsigned WORDS = 128;
   localparam int unsigned WORD_ADDRESS_W = $clog2(WORDS);
   localparam int unsigned LANES = BINS / WORDS;
   localparam int unsigned LANE_W = $clog2(LANES);
@@ -23,7 +23,7 @@ module slk_analyzer_histogram
   // Refuse shapes the macros cannot hold
   if ((BINS != 2 * WORDS && BINS != 4 * WORDS) || VALUE_WIDTH < 2
       || VALUE_WIDTH > BIN_VALUE_W) begin : gen_bad_shape
-    $fatal(1, "slk_analyzer_histogram: BINS must be 256 or 512 and VALUE_WIDTH 2 to 32");
+    $fatal(1, "slk_analyzer_histogram: BINS must be 2 or 4 times WORDS and VALUE_WIDTH 2 to 32");
   end
 
   typedef logic [WORD_ADDRESS_W-1:0] word_address_t;

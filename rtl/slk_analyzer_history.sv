@@ -2,7 +2,9 @@
 
 module slk_analyzer_history
   import slk_analyzer_pkg::*;
-(
+#(
+    parameter int unsigned DEPTH = HISTORY_DEPTH
+) (
     input logic                           clk,
     input logic                           rst_n,
           slk_analyzer_control_if.history control,
@@ -18,10 +20,16 @@ module slk_analyzer_history
   localparam int unsigned READER_INDEX_W = $clog2(READER_COUNT);
   localparam int unsigned BUFFERED_W = $clog2(PREFETCH_DEPTH + 1);
   localparam int unsigned SLOT_W = $clog2(PREFETCH_DEPTH);
+  localparam int unsigned ADDRESS_W = $clog2(DEPTH);
 
   // Refuse a prefetch depth the buffers are not built for
   if (PREFETCH_DEPTH != 2) begin : gen_bad_prefetch
     $fatal(1, "slk_analyzer_history: PREFETCH_DEPTH must be 2");
+  end
+
+  // Keep the positions comparable as serial numbers
+  if (DEPTH < 2 || DEPTH > HISTORY_DEPTH || (DEPTH & (DEPTH - 1)) != 0) begin : gen_bad_depth
+    $fatal(1, "slk_analyzer_history: DEPTH must be a power of two from 2 to HISTORY_DEPTH");
   end
 
   // Reader ports gathered
@@ -54,8 +62,8 @@ module slk_analyzer_history
   logic               [ READER_INDEX_W-1:0]                     grant_index;
   logic               [ READER_INDEX_W-1:0]                     last_grant_q;
   logic                                                         ram_enable;
-  logic               [ HISTORY_ADDR_W-1:0]                     ram_address;
-  logic               [ HISTORY_ADDR_W-1:0]                     read_address;
+  logic               [      ADDRESS_W-1:0]                     ram_address;
+  logic               [      ADDRESS_W-1:0]                     read_address;
   logic               [HISTORY_ENTRY_W-1:0]                     ram_read_data;
 
   // Connect the reader ports
@@ -99,7 +107,7 @@ module slk_analyzer_history
   always_comb begin
     events.full = 1'b0;
     for (int reader = 0; reader < READER_COUNT; reader++) begin
-      events.full = events.full || backlog_q[reader] >= HISTORY_PTR_W'(HISTORY_DEPTH);
+      events.full = events.full || backlog_q[reader] >= HISTORY_PTR_W'(DEPTH);
     end
     events.full = events.full && enable;
   end
@@ -150,15 +158,15 @@ module slk_analyzer_history
     read_address = '0;
     for (int reader = 0; reader < READER_COUNT; reader++) begin
       if (grant[reader]) begin
-        read_address = read_address | fetch_ptr_q[reader][HISTORY_ADDR_W-1:0];
+        read_address = read_address | fetch_ptr_q[reader][ADDRESS_W-1:0];
       end
     end
     ram_enable  = write || grant != '0;
-    ram_address = write ? write_ptr_q[HISTORY_ADDR_W-1:0] : read_address;
+    ram_address = write ? write_ptr_q[ADDRESS_W-1:0] : read_address;
   end
 
   slk_ram_sp #(
-      .DEPTH(HISTORY_DEPTH),
+      .DEPTH(DEPTH),
       .WIDTH(HISTORY_ENTRY_W)
   ) u_ram (
       .clk(clk),
