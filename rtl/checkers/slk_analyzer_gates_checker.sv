@@ -3,10 +3,11 @@
 module slk_analyzer_gates_checker
   import slk_analyzer_pkg::*;
 #(
+    parameter int unsigned DEPTH = HISTORY_DEPTH,
     parameter int unsigned TAP_RA_ENTER = 0,
     parameter int unsigned TAP_RA_LEAVE = 1,
-    parameter int unsigned TAP_A_ENTER  = 2,
-    parameter int unsigned TAP_A_LEAVE  = 3
+    parameter int unsigned TAP_A_ENTER = 2,
+    parameter int unsigned TAP_A_LEAVE = 3
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
@@ -46,6 +47,7 @@ module slk_analyzer_gates_checker
   // Compare every tap with its trigger
   logic             [TAP_COUNT-1:0] index_wrong;
   logic             [TAP_COUNT-1:0] beyond_trigger;
+  logic             [TAP_COUNT-1:0] beyond_reader;
   logic             [TAP_COUNT-1:0] pop_at_trigger;
   logic             [TAP_COUNT-1:0] pop_empty;
   slk_history_ptr_t                 ra_span;
@@ -97,6 +99,13 @@ module slk_analyzer_gates_checker
     end
   end
 
+  // Compare every tap with the trigger reader
+  always_comb begin
+    for (int tap = 0; tap < TAP_COUNT; tap++) begin
+      beyond_reader[tap] = slk_ptr_before(next_trigger_q, position[tap]);
+    end
+  end
+
   // Triggers in order, each once
   assert property (@(posedge clk) disable iff (!rst_n) trigger_ready |-> trigger_valid && enable)
   else $error("gates: trigger popped while empty or disabled");
@@ -118,6 +127,9 @@ module slk_analyzer_gates_checker
   assert property (@(posedge clk) disable iff (!rst_n || !enable) beyond_trigger == '0)
   else $error("gates: tap beyond trigger %0d (taps %b)", current_index, beyond_trigger);
 
+  assert property (@(posedge clk) disable iff (!rst_n || !enable) beyond_reader == '0)
+  else $error("gates: tap beyond the next trigger %0d (taps %b)", next_trigger_q, beyond_reader);
+
   // Stopped taps in gate order, counts within the entries held
   assert property (@(posedge clk) disable iff (!rst_n || !enable) capture |-> !slk_ptr_before(
       position[TAP_RA_ENTER], position[TAP_RA_LEAVE]
@@ -135,12 +147,12 @@ module slk_analyzer_gates_checker
     );
 
   assert property (@(posedge clk) disable iff (!rst_n || !enable)
-      capture |-> ra_span < HISTORY_PTR_W'(HISTORY_DEPTH) && a_span < HISTORY_PTR_W'(HISTORY_DEPTH))
+      capture |-> ra_span < HISTORY_PTR_W'(DEPTH) && a_span < HISTORY_PTR_W'(DEPTH))
   else $error("gates: trigger %0d spans %0d and %0d entries", current_index, ra_span, a_span);
 
   assert property (@(posedge clk) disable iff (!rst_n || !enable)
-      result_valid |-> result_ra < MULTIPLICITY_W'(HISTORY_DEPTH)
-      && result_a < MULTIPLICITY_W'(HISTORY_DEPTH))
+      result_valid |-> result_ra < MULTIPLICITY_W'(DEPTH)
+      && result_a < MULTIPLICITY_W'(DEPTH))
   else $error("gates: multiplicities %0d and %0d exceed the history", result_ra, result_a);
 
   // Bins are the capped multiplicities
@@ -203,6 +215,7 @@ module slk_analyzer_gates_checker
 endmodule
 
 bind slk_analyzer_gates slk_analyzer_gates_checker #(
+    .DEPTH       (DEPTH),
     .TAP_RA_ENTER(TAP_RA_ENTER),
     .TAP_RA_LEAVE(TAP_RA_LEAVE),
     .TAP_A_ENTER (TAP_A_ENTER),

@@ -129,6 +129,27 @@ module slk_analyzer_histogram_checker
     end
   end
 
+  // Value each accepted increment must write, with its bin
+  value_t                                      next_value;
+  value_t [  WRITE_DELAY-1:0]                  value_delay_q;
+  logic   [  WRITE_DELAY-1:0][BIN_INDEX_W-1:0] bin_delay_q;
+  logic   [$clog2(WORDS)-1:0]                  expected_word;
+  logic   [$clog2(LANES)-1:0]                  expected_lane;
+  logic   [  BIN_VALUE_W-1:0]                  written_value;
+
+  always_comb begin
+    next_value = shadow_q[increment_bin[$clog2(BINS)-1:0]];
+    if (!full) next_value = next_value + value_t'(1);
+    expected_word = bin_delay_q[WRITE_DELAY-1][$clog2(LANES)+:$clog2(WORDS)];
+    expected_lane = bin_delay_q[WRITE_DELAY-1][$clog2(LANES)-1:0];
+    written_value = write_data[expected_lane*BIN_VALUE_W+:BIN_VALUE_W];
+  end
+
+  always_ff @(posedge clk) begin
+    value_delay_q <= {value_delay_q[WRITE_DELAY-2:0], next_value};
+    bin_delay_q   <= {bin_delay_q[WRITE_DELAY-2:0], increment_bin};
+  end
+
   always_ff @(posedge clk) begin
     if (write_enable) begin
       mirror_q[write_address] <= write_data;
@@ -190,6 +211,19 @@ module slk_analyzer_histogram_checker
       write_data
   ))
   else $error("histogram: bits above the bin width written to word %0d", write_address);
+
+  // Each increment writes its bin plus one, or the maximum, whatever the forwarding
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_enable && !clear && tracking_q |-> write_address == expected_word
+      && written_value == BIN_VALUE_W'(value_delay_q[WRITE_DELAY-1]))
+  else
+    $error(
+        "histogram: word %0d written with %0d in lane %0d, %0d expected",
+        write_address,
+        written_value,
+        expected_lane,
+        value_delay_q[WRITE_DELAY-1]
+    );
 
   // Pipeline state
   assert property (@(posedge clk) disable iff (!rst_n) idle == (accept_delay_q == '0))

@@ -3,6 +3,7 @@
 module slk_analyzer_history_checker
   import slk_analyzer_pkg::*;
 #(
+    parameter int unsigned DEPTH = HISTORY_DEPTH,
     parameter int unsigned BUFFERED_W = 2
 ) (
     input logic                                                  clk,
@@ -26,11 +27,12 @@ module slk_analyzer_history_checker
 );
 
   localparam int unsigned TALLY_W = 32;
+  localparam int unsigned ADDRESS_W = $clog2(DEPTH);
 
   typedef logic [TALLY_W-1:0] tally_t;
 
   // Observed history
-  slk_history_entry_t                    shadow       [HISTORY_DEPTH];
+  slk_history_entry_t                    shadow       [2*DEPTH];
   tally_t                                writes_q;
   tally_t             [READER_COUNT-1:0] pops_q;
   logic                                  enabled_q;
@@ -38,9 +40,10 @@ module slk_analyzer_history_checker
   slk_history_entry_t [READER_COUNT-1:0] held_entry_q;
   slk_history_ptr_t   [READER_COUNT-1:0] held_index_q;
 
+  // Keep two histories of entries, so that an overwritten entry is seen
   always_ff @(posedge clk) begin
     if (write) begin
-      shadow[write_ptr[HISTORY_ADDR_W-1:0]] <= event_entry;
+      shadow[write_ptr[ADDRESS_W:0]] <= event_entry;
     end
   end
 
@@ -64,6 +67,7 @@ module slk_analyzer_history_checker
   // Judge every reader
   logic [READER_COUNT-1:0] passed_write;
   logic [READER_COUNT-1:0] overwrite_risk;
+  logic [READER_COUNT-1:0] overwrite;
   logic [READER_COUNT-1:0] backlog_wrong;
   logic [READER_COUNT-1:0] overflow;
   logic [READER_COUNT-1:0] grant_wrong;
@@ -86,10 +90,11 @@ module slk_analyzer_history_checker
       reserved = fetch_ptr[reader] - pop_ptr[reader];
       unfetched = write_ptr - fetch_ptr[reader];
       pop = read_valid[reader] && read_ready[reader];
-      any_full = any_full || written >= HISTORY_PTR_W'(HISTORY_DEPTH);
+      any_full = any_full || written >= HISTORY_PTR_W'(DEPTH);
 
       passed_write[reader] = reserved > written || unfetched > written;
-      overwrite_risk[reader] = written > HISTORY_PTR_W'(HISTORY_DEPTH);
+      overwrite_risk[reader] = written > HISTORY_PTR_W'(DEPTH);
+      overwrite[reader] = write && written >= HISTORY_PTR_W'(DEPTH);
       backlog_wrong[reader] = backlog[reader] != written;
       overflow[reader] = {1'b0, buffered[reader]} + (BUFFERED_W + 1)'(returning[reader])
           > (BUFFERED_W + 1)'(PREFETCH_DEPTH)
@@ -99,7 +104,7 @@ module slk_analyzer_history_checker
           >= (BUFFERED_W + 1)'(PREFETCH_DEPTH));
       unwritten[reader] = pop && pops_q[reader] >= writes_q;
       out_of_order[reader] = pop && read_index[reader] != pops_q[reader][HISTORY_PTR_W-1:0];
-      entry_wrong[reader] = pop && read_entry[reader] != shadow[read_index[reader][HISTORY_ADDR_W-1:0]];
+      entry_wrong[reader] = pop && read_entry[reader] != shadow[read_index[reader][ADDRESS_W:0]];
       unstable[reader] = held_q[reader] && enable && (!read_valid[reader]
           || read_entry[reader] != held_entry_q[reader]
           || read_index[reader] != held_index_q[reader]);
@@ -141,6 +146,9 @@ module slk_analyzer_history_checker
   assert property (@(posedge clk) disable iff (!rst_n) overwrite_risk == '0)
   else $error("history: readers %b more than a history behind", $sampled(overwrite_risk));
 
+  assert property (@(posedge clk) disable iff (!rst_n) overwrite == '0)
+  else $error("history: write over the oldest entry readers %b still need", $sampled(overwrite));
+
   assert property (@(posedge clk) disable iff (!rst_n) backlog_wrong == '0)
   else
     $error("history: backlog of readers %b disagrees with the positions", $sampled(backlog_wrong));
@@ -181,6 +189,7 @@ module slk_analyzer_history_checker
 endmodule
 
 bind slk_analyzer_history slk_analyzer_history_checker #(
+    .DEPTH(DEPTH),
     .BUFFERED_W(BUFFERED_W)
 ) u_checker (
     .clk(clk),

@@ -45,6 +45,8 @@ module slk_analyzer_rossi_checker
   tally_t                         counted_taken_q;
   tally_t                         done_q;
   logic             [PAIRS_W-1:0] pairs_q;
+  logic             [PAIRS_W-1:0] hits_total_q;
+  logic             [PAIRS_W-1:0] hits_last_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || !enable) begin
@@ -64,6 +66,14 @@ module slk_analyzer_rossi_checker
         pairs_q <= pairs_q + PAIRS_W'(rossi_pair);
       end
     end
+  end
+
+  // Count the hits of each trigger as it enters the sender
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      hits_total_q <= PAIRS_W'($countones(hit_next));
+    end
+    hits_last_q <= hits_total_q;
   end
 
   // Triggers in order, each once
@@ -123,6 +133,13 @@ module slk_analyzer_rossi_checker
   assert property (@(posedge clk) disable iff (!rst_n || !enable)
       pairs_q + PAIRS_W'(rossi_pair) <= PAIRS_W'(ROSSI_WINDOW))
   else $error("rossi: more than %0d pairs for one trigger", ROSSI_WINDOW);
+
+  assert property (@(posedge clk) disable iff (!rst_n || !enable)
+      rossi_done |-> pairs_q + PAIRS_W'(rossi_pair) == hits_last_q)
+  else
+    $error(
+        "rossi: %0d pairs for a trigger of %0d hits", pairs_q + PAIRS_W'(rossi_pair), hits_last_q
+    );
 
   assert property (@(posedge clk) disable iff (!rst_n || !enable) rossi_truncated |-> rossi_done)
   else $error("rossi: truncation reported apart from its trigger");
