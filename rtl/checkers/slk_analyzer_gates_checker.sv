@@ -100,9 +100,11 @@ module slk_analyzer_gates_checker
   end
 
   // Compare every tap with the trigger reader
+  // A tap may trail the reader by a whole history, which is half the
+  // position range, so the distance is compared instead of the serial order.
   always_comb begin
     for (int tap = 0; tap < TAP_COUNT; tap++) begin
-      beyond_reader[tap] = slk_ptr_before(next_trigger_q, position[tap]);
+      beyond_reader[tap] = next_trigger_q - position[tap] > HISTORY_PTR_W'(DEPTH);
     end
   end
 
