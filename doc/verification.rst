@@ -890,6 +890,20 @@ that misses its target fails the run.
    * - ``history_full``
      - conservation with drops
 
+Proofs
+~~~~~~
+
+``make formal`` also proves the analyzer's history, gate engine, Rossi engine
+and histogram at a reduced size (a history of 4 entries, and 8 bins of 4 bits
+in 4 words). The proofs are unbounded, by k-induction of depth 4, and show
+that no reader passes the write position or its trigger, that no entry is
+overwritten while a reader needs it, that each reader takes every stored
+event once and in order, and that each counted trigger reaches its histograms
+exactly once while the histogram loses no increment. Two cover tasks reach the
+cases within 24 clocks. The shapes, assumptions and deliberate test bugs are
+listed in ``dv/formal/analyzer/README.rst``. The same properties run at the
+delivered size as assertions in the bound checkers.
+
 Icarus
 ~~~~~~
 
