@@ -819,9 +819,8 @@ with seeds 1 and 2. The seeds change the random start state of the design and
 
 Each case has its own Verilator build of about half a minute, which is most
 of the time the analyzer adds to ``make test``. With ``-j3`` on a shared,
-heavily loaded machine the 70 runs of the 17 cases before ``enable_edges``
-and the system test took 9 minutes 41 seconds of wall time and 12 minutes of
-processor time.
+heavily loaded machine the 74 runs of the 18 cases and the system test all
+passed and took 13 minutes of wall time and 10 minutes of processor time.
 
 Exact and bounded checks
 ~~~~~~~~~~~~~~~~~~~~~~~~
