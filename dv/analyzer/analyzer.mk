@@ -78,7 +78,7 @@ system_correlated_FILES = $(call uniq,$(call list_sources,$(DESIGN_LIST) $(ANALY
 system_correlated_CHECKS := $(CHECK_LIST) $(ANALYZER_CHECK_LIST) dv/analyzer/slk_tb_system_monitors.f
 system_correlated_CHECKERS := slk_model.check slk_model.analyzer.check
 system_correlated_SEEDS := 1 2
-system_correlated_SIMS := team
+system_correlated_SIMS := team verilator
 system_correlated_DUT := slk_top slk_analyzer_top
 system_correlated_PRE := $(ANALYZER_CASES)/$(SYSTEM_CASE)/cmds.txt
 system_correlated_ARGS := +case=$(ANALYZER_CASES)/$(SYSTEM_CASE) +out=$$$$dir +max_clocks=100000
