@@ -726,7 +726,9 @@ request signals and the source's beats stable until the handshake.
    * - ``irq``
      - low in every clock with ``rst_n`` low, never unknown
    * - whole run
-     - the cycle limit (``+max_clocks``) is not reached
+     - the cycle limit (``+max_clocks``) is not reached, and every write to
+       the three logs succeeded
+       (the team simulator does not report a failed write)
 
 The specification fixes the wait states of registers and histogram windows
 only. An unmapped address outside the windows is held to two wait states, like
@@ -814,13 +816,15 @@ with seeds 1 and 2. The seeds change the random start state of the design and
      - a stream that outruns the engines until the history fills
      - history and loss
    * - ``system_correlated``
-     - the system test below, on the team simulator with seeds 1 and 2
+     - the system test below
      - M3
 
 Each case has its own Verilator build of about half a minute, which is most
 of the time the analyzer adds to ``make test``. With ``-j3`` on a shared,
 heavily loaded machine the 74 runs of the 18 cases and the system test all
 passed and took 13 minutes of wall time and 10 minutes of processor time.
+The system test's runs on Verilator, added after that run, need a build of
+both blocks of about two and a half minutes.
 
 Exact and bounded checks
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -854,7 +858,8 @@ is the discriminator's ``m_axis_tvalid`` AND the readout's ``tready``. The
 discriminator side is the block's testbench (ADC lanes, sequencer, APB master,
 ``slk_tb_axis_sink`` with random back-pressure and long stalls). The analyzer
 has its own sequencer reading ``analyzer_cmds.txt``, its own reset and its own
-APB master and loggers. The case drives correlated pulses on all 16 lanes. The
+APB master and loggers. The case drives correlated pulses on all 16 lanes, and the test runs on
+both simulators with seeds 1 and 2. The
 run folder gets both sets of logs, and the run passes only when the block's
 model check (``python -m slk_model.check``) and the analyzer check, on the
 beats the analyzer actually took, both pass.

@@ -55,8 +55,15 @@ module slk_tb_beat_logger (
     end
   end
 
+  // Close the log, reporting a write that failed on the way (a full disk)
   task automatic close_log();
-    if (log_file != 0) $fclose(log_file);
+    string message;
+    if (log_file != 0) begin
+      $fflush(log_file);
+      if ($ferror(log_file, message) != 0)
+        $display("ERROR writing %s/beats_log.txt: %s", out_dir, message);
+      $fclose(log_file);
+    end
     log_file = 0;
   endtask
 
