@@ -63,6 +63,7 @@ module slk_tb_analyzer_apb_master #(
   int                 seed;
   int                 log_file;
   string              out_dir;
+  string              write_error;
   logic               started;
   logic               previous_rst_n;
 
@@ -221,11 +222,10 @@ module slk_tb_analyzer_apb_master #(
 
   // Close the log, reporting a write that failed on the way (a full disk)
   task automatic close_log();
-    string message;
     if (log_file != 0) begin
       $fflush(log_file);
-      if ($ferror(log_file, message) != 0)
-        $display("ERROR writing %s/analyzer_apb.txt: %s", out_dir, message);
+      if ($ferror(log_file, write_error) != 0)
+        $display("ERROR writing %s/analyzer_apb.txt: %s", out_dir, write_error);
       $fclose(log_file);
     end
     log_file = 0;
