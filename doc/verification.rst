@@ -735,7 +735,9 @@ request signals and the source's beats stable until the handshake.
    * - ``irq``
      - low in every clock with ``rst_n`` low, never unknown
    * - whole run
-     - the cycle limit (``+max_clocks``) is not reached
+     - the cycle limit (``+max_clocks``) is not reached, and every write to
+       the three logs succeeded
+       (the team simulator does not report a failed write)
 
 The specification fixes the wait states of registers and histogram windows
 only. An unmapped address outside the windows is held to two wait states, like
@@ -823,8 +825,15 @@ with seeds 1 and 2. The seeds change the random start state of the design and
      - a stream that outruns the engines until the history fills
      - history and loss
    * - ``system_correlated``
-     - the system test below, on the team simulator with seeds 1 and 2
+     - the system test below
      - M3
+
+Each case has its own Verilator build of about half a minute, which is most
+of the time the analyzer adds to ``make test``. With ``-j3`` on a shared,
+heavily loaded machine the 74 runs of the 18 cases and the system test all
+passed and took 13 minutes of wall time and 10 minutes of processor time.
+The system test's runs on Verilator, added after that run, need a build of
+both blocks of about two and a half minutes.
 
 Exact and bounded checks
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -858,7 +867,8 @@ is the discriminator's ``m_axis_tvalid`` AND the readout's ``tready``. The
 discriminator side is the block's testbench (ADC lanes, sequencer, APB master,
 ``slk_tb_axis_sink`` with random back-pressure and long stalls). The analyzer
 has its own sequencer reading ``analyzer_cmds.txt``, its own reset and its own
-APB master and loggers. The case drives correlated pulses on all 16 lanes. The
+APB master and loggers. The case drives correlated pulses on all 16 lanes, and the test runs on
+both simulators with seeds 1 and 2. The
 run folder gets both sets of logs, and the run passes only when the block's
 model check (``python -m slk_model.check``) and the analyzer check, on the
 beats the analyzer actually took, both pass.
@@ -890,6 +900,39 @@ that misses its target fails the run.
    * - ``history_full``
      - conservation with drops
 
+The latest ``make measure-analyzer`` gave these figures, all within their
+targets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Result
+   * - history drops at 16 Mcps (``rate``)
+     - none over at least 100,000 events
+     - none over 101,711 events at 16.06 Mcps
+   * - history drops behind the 512-record burst (``rate``)
+     - none
+     - none
+   * - conservation (every case)
+     - selected = stored + dropped + order errors, R+A and A sums =
+       ``TRIGGERS``, Rossi sum = ``ROSSI_PAIRS``
+     - holds in all five, including 953 drops of 4,100 events in
+       ``history_full``
+   * - R+A minus A doubles, uncorrelated source
+     - zero within 3 standard deviations
+     - 153, standard deviation 239 (+0.64)
+   * - doubles, correlated source
+     - within 3 standard deviations of the generator's 32,746 pairs
+     - 32,836, standard deviation 1,373 (+0.07)
+   * - Rossi die-away, correlated source
+     - within 5 % of the generator's 20.00 ns
+     - 19.62 ns (-1.9 %)
+   * - histogram read wait states under traffic
+     - exactly 4
+     - 4 on all 1,024 reads
+
 Proofs
 ~~~~~~
 
@@ -899,9 +942,10 @@ in 4 words). The proofs are unbounded, by k-induction of depth 4, and show
 that no reader passes the write position or its trigger, that no entry is
 overwritten while a reader needs it, that each reader takes every stored
 event once and in order, and that each counted trigger reaches its histograms
-exactly once while the histogram loses no increment. Two cover tasks reach the
-cases within 24 clocks. The shapes, assumptions and deliberate test bugs are
-listed in ``dv/formal/analyzer/README.rst``. The same properties run at the
+exactly once while the histogram loses no increment. Two cover tasks show
+that a full history, a release, forwarding and saturation are reached within
+24 clocks. The shapes, assumptions and deliberate test bugs are listed in
+``dv/formal/analyzer/README.rst``. The same properties run at the
 delivered size as assertions in the bound checkers.
 
 Icarus
