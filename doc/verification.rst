@@ -735,7 +735,9 @@ request signals and the source's beats stable until the handshake.
    * - ``irq``
      - low in every clock with ``rst_n`` low, never unknown
    * - whole run
-     - the cycle limit (``+max_clocks``) is not reached
+     - the cycle limit (``+max_clocks``) is not reached, and every write to
+       the three logs succeeded
+       (the team simulator does not report a failed write)
 
 The specification fixes the wait states of registers and histogram windows
 only. An unmapped address outside the windows is held to two wait states, like
@@ -823,14 +825,15 @@ with seeds 1 and 2. The seeds change the random start state of the design and
      - a stream that outruns the engines until the history fills
      - history and loss
    * - ``system_correlated``
-     - the system test below, on the team simulator with seeds 1 and 2
+     - the system test below
      - M3
 
 Each case has its own Verilator build of about half a minute, which is most
 of the time the analyzer adds to ``make test``. With ``-j3`` on a shared,
-heavily loaded machine the 70 runs of the 17 cases before ``enable_edges``
-and the system test took 9 minutes 41 seconds of wall time and 12 minutes of
-processor time.
+heavily loaded machine the 74 runs of the 18 cases and the system test all
+passed and took 13 minutes of wall time and 10 minutes of processor time.
+The system test's runs on Verilator, added after that run, need a build of
+both blocks of about two and a half minutes.
 
 Exact and bounded checks
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -864,7 +867,8 @@ is the discriminator's ``m_axis_tvalid`` AND the readout's ``tready``. The
 discriminator side is the block's testbench (ADC lanes, sequencer, APB master,
 ``slk_tb_axis_sink`` with random back-pressure and long stalls). The analyzer
 has its own sequencer reading ``analyzer_cmds.txt``, its own reset and its own
-APB master and loggers. The case drives correlated pulses on all 16 lanes. The
+APB master and loggers. The case drives correlated pulses on all 16 lanes, and the test runs on
+both simulators with seeds 1 and 2. The
 run folder gets both sets of logs, and the run passes only when the block's
 model check (``python -m slk_model.check``) and the analyzer check, on the
 beats the analyzer actually took, both pass.
@@ -928,6 +932,21 @@ targets.
    * - histogram read wait states under traffic
      - exactly 4
      - 4 on all 1,024 reads
+
+Proofs
+~~~~~~
+
+``make formal`` also proves the analyzer's history, gate engine, Rossi engine
+and histogram at a reduced size (a history of 4 entries, and 8 bins of 4 bits
+in 4 words). The proofs are unbounded, by k-induction of depth 4, and show
+that no reader passes the write position or its trigger, that no entry is
+overwritten while a reader needs it, that each reader takes every stored
+event once and in order, and that each counted trigger reaches its histograms
+exactly once while the histogram loses no increment. Two cover tasks show
+that a full history, a release, forwarding and saturation are reached within
+24 clocks. The shapes, assumptions and deliberate test bugs are listed in
+``dv/formal/analyzer/README.rst``. The same properties run at the
+delivered size as assertions in the bound checkers.
 
 Icarus
 ~~~~~~
