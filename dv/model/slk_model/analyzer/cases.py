@@ -841,6 +841,31 @@ def history_full(seed=1):
     return test
 
 
+@case
+def long_stretch(seed=1):
+    test = Case("long_stretch", seed)
+    test.meta["checks"] = ["more events after the last break than the history holds, without drops",
+                           "ENABLE written with the low byte strobe alone"]
+
+    # Enable by the low byte alone, so the interrupt mask keeps its reset value
+    test.configure(preset_lo=0, preset_hi=0, **SHORT)
+    test.clear()
+    test.write(spec.CTRL, spec.CTRL_ENABLE, 0x1)
+    test.read(spec.CTRL)
+    test.command(spec.START)
+
+    # Space the events well within the break gap and slowly enough for both engines
+    time = 95_000_000 * UNITS
+    count = spec.HISTORY_DEPTH + 300
+    events = [gen.Event(time + index * 16 * UNITS + int(test.rng.integers(0, 12 * UNITS)), index % 16)
+              for index in range(count)]
+    clock = test.send(events, test.clock + 5)
+    test.at(clock + 20)
+    test.command(spec.STOP)
+    test.finish()
+    return test
+
+
 # Measurements
 @case
 def rate(seed=1):
