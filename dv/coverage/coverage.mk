@@ -10,16 +10,20 @@ COVERAGE_REPORT := dv/coverage/coverage_report.py
 # waived here only.
 COVERAGE_VERILATOR := $(VERILATOR_SIM) --coverage-line --coverage-user -Wno-UNOPTFLAT
 
-# Unit tests on Verilator and every directed top-level case
-COVERAGE_UNITS := $(foreach name,$(filter-out $(TOP_TESTS),$(filter $(T),$(TESTS))),$(if $(filter verilator,$($(name)_SIMS)),$(name)))
+# Unit tests on Verilator and every directed case of both top levels
+COVERAGE_UNITS := $(foreach name,$(filter-out $(TOP_TESTS) $(ANALYZER_TESTS),$(filter $(T),$(TESTS))),$(if $(filter verilator,$($(name)_SIMS)),$(name)))
 COVERAGE_CASES := $(foreach entry,$(TOP_DIRECTED),$(if $(filter top_$(call top_field,$(entry),1),$(T)),$(call top_field,$(entry),1)))
+COVERAGE_ANALYZER_CASES := $(foreach entry,$(ANALYZER_DIRECTED),$(if $(filter analyzer_$(call top_field,$(entry),1),$(T)),$(call top_field,$(entry),1)))
 coverage_limit = $(call top_field,$(filter $(1):%,$(TOP_DIRECTED)),4)
+coverage_analyzer_limit = $(call top_field,$(filter $(1):%,$(ANALYZER_DIRECTED)),4)
 
-# Every directed case shares one build of the top-level testbench
+# The directed cases of each top level share one build of its testbench
 COVERAGE_TOP_TEST := $(firstword $(addprefix top_,$(COVERAGE_CASES)))
+COVERAGE_ANALYZER_TEST := $(firstword $(addprefix analyzer_,$(COVERAGE_ANALYZER_CASES)))
 
 COVERAGE_RUNS := $(foreach name,$(COVERAGE_UNITS),$(foreach seed,$($(name)_SEEDS),$(name)/$(seed))) \
-	$(foreach case,$(COVERAGE_CASES),$(foreach seed,$(top_$(case)_SEEDS),top_$(case)/$(seed)))
+	$(foreach case,$(COVERAGE_CASES),$(foreach seed,$(top_$(case)_SEEDS),top_$(case)/$(seed))) \
+	$(foreach case,$(COVERAGE_ANALYZER_CASES),$(foreach seed,$(analyzer_$(case)_SEEDS),analyzer_$(case)/$(seed)))
 
 # Build one testbench with coverage
 # $(1) test whose sources are used, $(2) folder
@@ -47,9 +51,11 @@ endef
 
 $(foreach name,$(COVERAGE_UNITS),$(eval $(call coverage_build,$(name),$(name))))
 $(if $(COVERAGE_TOP_TEST),$(eval $(call coverage_build,$(COVERAGE_TOP_TEST),top)))
+$(if $(COVERAGE_ANALYZER_TEST),$(eval $(call coverage_build,$(COVERAGE_ANALYZER_TEST),analyzer)))
 
 $(foreach name,$(COVERAGE_UNITS),$(foreach seed,$($(name)_SEEDS),$(eval $(call coverage_run,$(name)/$(seed),$(COVERAGE_DIR)/$(name)/obj/sim,$($(name)_PRE),$(seed),$($(name)_ARGS)))))
 $(foreach case,$(COVERAGE_CASES),$(foreach seed,$(top_$(case)_SEEDS),$(eval $(call coverage_run,top_$(case)/$(seed),$(COVERAGE_DIR)/top/obj/sim,$(top_$(case)_PRE),$(seed),+case=$(TOP_CASES)/$(case) +out=$$$$dir +max_clocks=$(call coverage_limit,$(case)) +progress=0))))
+$(foreach case,$(COVERAGE_ANALYZER_CASES),$(foreach seed,$(analyzer_$(case)_SEEDS),$(eval $(call coverage_run,analyzer_$(case)/$(seed),$(COVERAGE_DIR)/analyzer/obj/sim,$(analyzer_$(case)_PRE),$(seed),+case=$(ANALYZER_CASES)/$(case) +out=$$$$dir +max_clocks=$(call coverage_analyzer_limit,$(case)) +progress=0))))
 
 # Merge, report per file and in total, and check the floor and the cover points
 coverage: $(addprefix coverage-run-,$(subst /,-,$(COVERAGE_RUNS)))
@@ -61,6 +67,7 @@ coverage: $(addprefix coverage-run-,$(subst /,-,$(COVERAGE_RUNS)))
 	@verilator_coverage --write-info $(COVERAGE_DIR)/coverage.info $(COVERAGE_DIR)/merged.dat
 	@python3 $(COVERAGE_REPORT) --data $(COVERAGE_DIR)/merged.dat --exclusions $(COVERAGE_EXCLUSIONS) \
 	  --plan doc/verification.rst --minimum $(COVERAGE_MIN) --uncovered $(COVERAGE_DIR)/uncovered.txt \
+	  --part analyzer=rtl/slk_analyzer_ \
 	  $(addprefix --result ,$(addsuffix /result,$(addprefix $(COVERAGE_DIR)/,$(COVERAGE_RUNS))))
 
 .PHONY: coverage

@@ -68,18 +68,17 @@ def read_exclusions(path):
 
 
 def plan_cover_points(path):
+    # Every section of the plan titled Cover points, whatever its level
     text = Path(path).read_text()
-    start = text.find("\nCover points\n")
-    if start < 0:
-        return []
-    section = text[start:]
-    following = re.search(r"\n\S[^\n]*\n[-=~]{3,}\n", section[len("\nCover points\n---"):])
-    if following:
-        section = section[:len("\nCover points\n---") + following.start()]
     names = []
-    for name in re.findall(r"``(cover_\w+)``", section):
-        if name not in names:
-            names.append(name)
+    for start in [match.start() for match in re.finditer(r"\nCover points\n[-=~]{3,}\n", text)]:
+        section = text[start:]
+        following = re.search(r"\n\S[^\n]*\n[-=~]{3,}\n", section[len("\nCover points\n---"):])
+        if following:
+            section = section[:len("\nCover points\n---") + following.start()]
+        for name in re.findall(r"``(cover_\w+)``", section):
+            if name not in names:
+                names.append(name)
     return names
 
 
@@ -95,6 +94,8 @@ def main():
     parser.add_argument("--minimum", type=float, required=True)
     parser.add_argument("--uncovered", required=True)
     parser.add_argument("--result", action="append", default=[])
+    parser.add_argument("--part", action="append", default=[],
+                        help="NAME=PREFIX, files counted on their own as well as in the total")
     options = parser.parse_args()
     failures = []
 
@@ -158,7 +159,6 @@ def main():
                             f"{exclusion['line']} {exclusion['arm']}")
 
     # Report per file and in total
-    total = {"lines": 0, "lines_hit": 0, "arms": 0, "arms_hit": 0}
     uncovered = []
     rows = []
     for file in sorted(set(line_counts) | set(arms)):
@@ -167,10 +167,6 @@ def main():
         arms_hit = sum(1 for _, _, _, count in arms[file] if count)
         excluded_lines = len(line_excluded[file] - line_kept[file])
         rows.append((file, lines_hit, len(lines), arms_hit, len(arms[file]), excluded_lines))
-        total["lines"] += len(lines)
-        total["lines_hit"] += lines_hit
-        total["arms"] += len(arms[file])
-        total["arms_hit"] += arms_hit
         missed_lines = sorted(line for line, count in lines.items() if not count)
         for line in missed_lines:
             uncovered.append(f"{file}:{line} line: {source(file, line)}")
@@ -182,22 +178,26 @@ def main():
     for file, lines_hit, lines, arms_hit, arm_total, excluded_lines in rows:
         print(f"coverage: {file:34} {lines_hit:5}/{lines:<5} {percent(lines_hit, lines):5.1f}% "
               f"{arms_hit:5}/{arm_total:<5} {percent(arms_hit, arm_total):5.1f}% {excluded_lines:15}")
-    line_percent = percent(total["lines_hit"], total["lines"])
-    arm_percent = percent(total["arms_hit"], total["arms"])
-    print(f"coverage: {'total':34} {total['lines_hit']:5}/{total['lines']:<5} {line_percent:5.1f}% "
-          f"{total['arms_hit']:5}/{total['arms']:<5} {arm_percent:5.1f}% "
-          f"{sum(row[5] for row in rows):15}")
+    # Give each part on its own, then the total
+    parts = [part.split("=", 1) for part in options.part]
+    for name, prefix in parts + [("total", "")]:
+        chosen = [row for row in rows if row[0].startswith(prefix)]
+        lines_hit, lines, arms_hit, arm_total = (sum(row[index] for row in chosen) for index in range(1, 5))
+        line_percent = percent(lines_hit, lines)
+        arm_percent = percent(arms_hit, arm_total)
+        print(f"coverage: {name:34} {lines_hit:5}/{lines:<5} {line_percent:5.1f}% "
+              f"{arms_hit:5}/{arm_total:<5} {arm_percent:5.1f}% {sum(row[5] for row in chosen):15}")
+        if lines == 0:
+            failures.append(f"no {name} lines in the coverage data")
+        if line_percent < options.minimum:
+            failures.append(f"{name} line coverage {line_percent:.1f}% is below {options.minimum:g}%")
+        if arm_percent < options.minimum:
+            failures.append(f"{name} branch coverage {arm_percent:.1f}% is below {options.minimum:g}%")
     print(f"coverage: {len(exclusions)} exclusions from {options.exclusions}")
     Path(options.uncovered).write_text("".join(f"{entry}\n" for entry in uncovered))
     print(f"coverage: {len(uncovered)} uncovered lines and branches listed in {options.uncovered}")
     for entry in uncovered[:UNCOVERED_SHOWN]:
         print(f"coverage: not covered {entry}")
-    if total["lines"] == 0:
-        failures.append("no design lines in the coverage data")
-    if line_percent < options.minimum:
-        failures.append(f"line coverage {line_percent:.1f}% is below {options.minimum:g}%")
-    if arm_percent < options.minimum:
-        failures.append(f"branch coverage {arm_percent:.1f}% is below {options.minimum:g}%")
 
     # Count the cover points of the test plan
     names = plan_cover_points(options.plan)
