@@ -215,22 +215,26 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_THREADS := $(shell nproc)
 slk_top_PARAMS := NUM_CHANNELS=16
 slk_top_MACROS := fakeram7_256x32:36 fakeregfile_128x64:4
+slk_analyzer_top_LIST := $(ANALYZER_LIST)
+slk_analyzer_top_MACROS := fakeram7_2048x39:1 fakeregfile_128x64:4
 
 # Each top leaves build/synth/TOP with its log, netlist, reports and summary
+synth_list = $(or $($(1)_LIST),$(DESIGN_LIST))
+
 define synth_rules
 synth-$(1):
 	@echo "synth: $(1)"
 	@rm -rf $(BUILD)/synth/$(1) && mkdir -p $(BUILD)/synth/$(1)
-	@$(call SYNTH_RUN,$(1),$(DESIGN_LIST),$(SYNTH_LIBS),$(SYNTH_LEFS),$(SYNTH_CONSTRAINTS),$($(1)_PARAMS),$(SYNTH_DONT_USE),$(BUILD)/synth/$(1),$(SYNTH_THREADS)) \
+	@$(call SYNTH_RUN,$(1),$(call synth_list,$(1)),$(SYNTH_LIBS),$(SYNTH_LEFS),$(SYNTH_CONSTRAINTS),$($(1)_PARAMS),$(SYNTH_DONT_USE),$(BUILD)/synth/$(1),$(SYNTH_THREADS)) \
 	  > $(BUILD)/synth/$(1)/synth.log 2>&1 || { tail -20 $(BUILD)/synth/$(1)/synth.log; echo "FAIL synth $(1)"; exit 1; }
 	@$(call SYNTH_CHECK,$(1),$(BUILD)/synth/$(1),$(BUILD)/synth/$(1)/synth.log,$($(1)_MACROS))
 
 .PHONY: synth-$(1)
 endef
 
-$(foreach top,$(DESIGN_TOPS),$(eval $(call synth_rules,$(top))))
+$(foreach top,$(DESIGN_TOPS) $(ANALYZER_TOPS),$(eval $(call synth_rules,$(top))))
 
-synth: $(addprefix synth-,$(DESIGN_TOPS))
+synth: $(addprefix synth-,$(DESIGN_TOPS) $(ANALYZER_TOPS))
 
 # Layout unit by unit, equivalence of the routed netlists and gate-level checks
 # Past 40,000 cells a unit is laid out at a reduced size: the register file
@@ -244,12 +248,21 @@ slk_channel_layout_MACROS := fakeram7_256x32:2
 slk_event_processor_layout_MACROS := fakeram7_256x32:4
 slk_merger_layout_MACROS := fakeregfile_128x64:4
 slk_registers_layout_PARAMS := NUM_CHANNELS=8
+
+# The analyzer is laid out whole, from its own file list
+slk_analyzer_top_SOURCES := $(MODEL_FILES) $(ANALYZER_FILES)
+pnr_lists = $(or $($(1)_LIST),$(PNR_LISTS))
+pnr_sources = $(or $($(1)_SOURCES),$(PNR_SOURCES))
+
 CELL_EQUIV_LIBS := $(filter-out $(foreach macro,$(MACRO_CELLS),%/$(macro).lib),$(SYNTH_LIBS))
 CELL_MODELS := $(wildcard $(ASAP7)/verilog/stdcell/*RVT*.v) $(ASAP7)/verilog/stdcell/empty.v
 GATE_NETLIST := $(BUILD)/synth/slk_top/netlist.v
 GATE_DIR := $(BUILD)/pnr/gate
 GATE_CASE := apply_edge
 GATE_CASE_CLOCKS := 30000
+ANALYZER_GATE_NETLIST := $(BUILD)/synth/slk_analyzer_top/netlist.v
+ANALYZER_GATE_CASE := gate_edges
+ANALYZER_GATE_CASE_CLOCKS := 20000
 
 # Shell function that writes a step's status word and its time in seconds
 # mark STATUS START FILE
@@ -260,7 +273,7 @@ define pnr_rules
 pnr-$(1):
 	@$$(STEP_MARK); dir=$(BUILD)/pnr/$(1); rm -rf $$$$dir; mkdir -p $$$$dir/synth $$$$dir/status; \
 	echo "pnr: $(1) synthesis"; start=$$$$(date +%s); status=0; \
-	{ $(call SYNTH_RUN,$(1),$(PNR_LISTS),$(SYNTH_LIBS),$(SYNTH_LEFS),$(SYNTH_CONSTRAINTS),$($(1)_PARAMS),$(SYNTH_DONT_USE),$$$$dir/synth,$(PNR_THREADS)) \
+	{ $(call SYNTH_RUN,$(1),$(call pnr_lists,$(1)),$(SYNTH_LIBS),$(SYNTH_LEFS),$(SYNTH_CONSTRAINTS),$($(1)_PARAMS),$(SYNTH_DONT_USE),$$$$dir/synth,$(PNR_THREADS)) \
 	  $(call SYNTH_STAGES,$$$$dir/synth/stages) > $$$$dir/synth/synth.log 2>&1 \
 	  && $(call SYNTH_CHECK,$(1),$$$$dir/synth,$$$$dir/synth/synth.log,$($(1)_MACROS)); } || status=$$$$?; \
 	mark $$$$status $$$$start $$$$dir/status/synth; \
@@ -273,7 +286,7 @@ pnr-$(1):
 	routed=$$$$dir/flow/results/asap7/$(1)/base/6_final.v; \
 	if [ -f $$$$routed ]; then \
 	  start=$$$$(date +%s); status=0; \
-	  $(call EQUIV_RUN,$(1),$$$$dir/eq,$$$$routed,$$$$dir/synth/stages,$(CELL_EQUIV_LIBS),$(MACRO_CELLS),$($(1)_PARAMS),$(PNR_SOURCES)) \
+	  $(call EQUIV_RUN,$(1),$$$$dir/eq,$$$$routed,$$$$dir/synth/stages,$(CELL_EQUIV_LIBS),$(MACRO_CELLS),$($(1)_PARAMS),$(call pnr_sources,$(1))) \
 	    || status=$$$$?; \
 	  mark $$$$status $$$$start $$$$dir/status/equivalence; \
 	fi
@@ -282,7 +295,7 @@ pnr-$(1):
 .PHONY: pnr-$(1)
 endef
 
-$(foreach unit,$(PNR_UNITS),$(eval $(call pnr_rules,$(unit))))
+$(foreach unit,$(PNR_UNITS) $(ANALYZER_TOPS),$(eval $(call pnr_rules,$(unit))))
 
 # Netlist of the whole block from make synth, renamed for the testbench wrapper
 $(GATE_DIR)/slk_top_netlist.v: $(GATE_NETLIST)
@@ -322,13 +335,57 @@ pnr-gate-top: $(GATE_DIR)/slk_top_netlist.v $(TOP_CASES)/$(GATE_CASE)/cmds.txt
 pnr-gate: synth-slk_top
 	@$(MAKE) --no-print-directory pnr-gate-reset pnr-gate-top
 
-# Everything of make pnr; it fails on any unmet check
-pnr: $(addprefix pnr-,$(PNR_UNITS)) pnr-gate
-	@mkdir -p $(BUILD)/pnr
-	@python3 scripts/pnr_summary.py --build $(BUILD) $(addprefix --unit ,$(PNR_UNITS)) \
-	  --gate-run reset --gate-run top_$(GATE_CASE) --out $(BUILD)/pnr/summary.txt
+# Netlist of the analyzer from make synth, renamed for its testbench wrapper
+$(GATE_DIR)/slk_analyzer_top_netlist.v: $(ANALYZER_GATE_NETLIST)
+	@mkdir -p $(@D)
+	@sed 's/^module slk_analyzer_top(/module slk_analyzer_top_netlist(/' $< > $@
 
-.PHONY: pnr pnr-gate pnr-gate-reset pnr-gate-top
+# Analyzer reset from unknown state
+pnr-gate-analyzer-reset: $(ANALYZER_GATE_NETLIST)
+	@$(STEP_MARK); dir=$(GATE_DIR)/analyzer_reset; rm -rf $$dir; mkdir -p $$dir $(GATE_DIR)/status; \
+	echo "pnr: analyzer gate-level reset from unknown state"; start=$$(date +%s); status=0; \
+	$(call SIM_TEAM_RUN,slk_gate_analyzer_reset_tb,$(GATE_SIM_OPTIONS) $(CELL_MODELS) $(MODEL_FILES) \
+	  $(ANALYZER_GATE_NETLIST) dv/gate/slk_gate_analyzer_reset_tb.sv,1,,,$$dir/cache) > $$dir/run.log 2>&1 || status=$$?; \
+	grep -E '^(progress|PASS|FAIL|ERROR)' $$dir/run.log || true; \
+	grep -q '^PASS' $$dir/run.log && ! grep -Eq '^(FAIL|ERROR)' $$dir/run.log || status=1; \
+	mark $$status $$start $(GATE_DIR)/status/analyzer_reset
+
+# One short analyzer case on the netlist, with the port monitors and the model check
+pnr-gate-analyzer-top: $(GATE_DIR)/slk_analyzer_top_netlist.v $(ANALYZER_CASES)/$(ANALYZER_GATE_CASE)/cmds.txt
+	@$(STEP_MARK); run=analyzer_$(ANALYZER_GATE_CASE); dir=$(GATE_DIR)/$$run; rm -rf $$dir; \
+	mkdir -p $$dir $(GATE_DIR)/status; \
+	echo "pnr: analyzer gate-level case $(ANALYZER_GATE_CASE)"; start=$$(date +%s); status=0; \
+	$(call SIM_TEAM_RUN,slk_tb_analyzer_top,$(GATE_SIM_OPTIONS) $(CELL_MODELS) \
+	  $(MODEL_FILES) $(GATE_DIR)/slk_analyzer_top_netlist.v dv/analyzer/slk_tb_analyzer_netlist.sv \
+	  -f dv/analyzer/slk_tb_analyzer_top.f -f dv/analyzer/slk_tb_analyzer_monitors.f,1, \
+	  +case=$(ANALYZER_CASES)/$(ANALYZER_GATE_CASE) +out=$$dir +max_clocks=$(ANALYZER_GATE_CASE_CLOCKS),,$(GATE_DIR)/analyzer_cache) \
+	  > $$dir/run.log 2>&1 || status=$$?; \
+	grep -E '^(PASS|FAIL|ERROR)' $$dir/run.log || true; \
+	for file in cmds.txt analyzer_cmds.txt beats.txt stim.hex truth.json case.json; do \
+	  if [ -e $(ANALYZER_CASES)/$(ANALYZER_GATE_CASE)/$$file ]; then \
+	    ln -sf $(CURDIR)/$(ANALYZER_CASES)/$(ANALYZER_GATE_CASE)/$$file $$dir/; \
+	  fi; \
+	done; \
+	if [ $$status -eq 0 ]; then \
+	  (cd dv/model && $(TOP_PYTHON) -m slk_model.analyzer.check $(CURDIR)/$$dir) > $$dir/check.log 2>&1 || status=$$?; \
+	  grep -v '^model:' $$dir/check.log || true; \
+	  grep -q '^PASS' $$dir/check.log && ! grep -Eq '^(FAIL|ERROR)' $$dir/check.log || status=1; \
+	fi; \
+	grep -q '^PASS' $$dir/run.log && ! grep -Eq '^(FAIL|ERROR)' $$dir/run.log || status=1; \
+	mark $$status $$start $(GATE_DIR)/status/$$run
+
+pnr-gate-analyzer: synth-slk_analyzer_top
+	@$(MAKE) --no-print-directory pnr-gate-analyzer-reset pnr-gate-analyzer-top
+
+# Everything of make pnr; it fails on any unmet check
+pnr: $(addprefix pnr-,$(PNR_UNITS) $(ANALYZER_TOPS)) pnr-gate $(if $(ANALYZER_TOPS),pnr-gate-analyzer)
+	@mkdir -p $(BUILD)/pnr
+	@python3 scripts/pnr_summary.py --build $(BUILD) $(addprefix --unit ,$(PNR_UNITS) $(ANALYZER_TOPS)) \
+	  --gate-run reset --gate-run top_$(GATE_CASE) \
+	  $(if $(ANALYZER_TOPS),--gate-run analyzer_reset --gate-run analyzer_$(ANALYZER_GATE_CASE)) \
+	  --out $(BUILD)/pnr/summary.txt
+
+.PHONY: pnr pnr-gate pnr-gate-reset pnr-gate-top pnr-gate-analyzer pnr-gate-analyzer-reset pnr-gate-analyzer-top
 
 # Deliberate faults from dv/mutants/mutants.tsv, each run in its own copy of the tree
 MUTANT_JOBS ?= 2
