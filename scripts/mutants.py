@@ -416,6 +416,14 @@ def judge(folder, target, code, log):
     return "error"
 
 
+def tidy(folder, log):
+    # Keep the tail of the log and drop the copy, because a planted fault can write gigabytes
+    with open(log, "rb") as handle:
+        handle.seek(max(0, Path(log).stat().st_size - 65536))
+        (WORK / f"{folder.name}.log").write_bytes(handle.read())
+    shutil.rmtree(folder)
+
+
 def find_line(lines, number, old):
     # Follow a line that has moved, as long as its text is found exactly once
     if number <= len(lines) and lines[number - 1].strip() == old:
@@ -431,6 +439,7 @@ def run_one(row, timeout):
     lines = path.read_text().splitlines() if path.exists() else []
     number = find_line(lines, int(row["line"]), unescape(row["old"]))
     if number is None:
+        shutil.rmtree(folder)
         return row["id"], "line gone", 0.0, row["line"]
     original = lines[number - 1]
     indent = original[:len(original) - len(original.lstrip())]
@@ -438,7 +447,9 @@ def run_one(row, timeout):
     path.write_text("\n".join(lines) + "\n")
     log = folder / "mutant.log"
     code, seconds = run_make(folder, row["test"], timeout, log)
-    return row["id"], judge(folder, row["test"], code, log), seconds, number
+    status = judge(folder, row["test"], code, log)
+    tidy(folder, log)
+    return row["id"], status, seconds, number
 
 
 def baseline(test, timeout):
@@ -448,6 +459,7 @@ def baseline(test, timeout):
         return "no target", 0.0
     log = folder / "mutant.log"
     code, seconds = run_make(folder, test, timeout, log)
+    tidy(folder, log)
     if code == 0:
         return "passes", seconds
     return "timeout" if code == "timeout" else "fails", seconds
@@ -484,10 +496,10 @@ def run(ids, jobs, timeout):
     # Check each test unmutated first
     tests = sorted({row["test"] for row in chosen})
     ready = {}
-    for test in tests:
-        state, seconds = baseline(test, timeout)
-        ready[test] = state == "passes"
-        print(f"baseline: {test} {state} ({seconds:.0f} s)", flush=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for test, (state, seconds) in zip(tests, pool.map(lambda test: baseline(test, timeout), tests)):
+            ready[test] = state == "passes"
+            print(f"baseline: {test} {state} ({seconds:.0f} s)", flush=True)
 
     results = {}
     lines_now = {}
