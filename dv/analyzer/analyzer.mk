@@ -26,7 +26,8 @@ ANALYZER_DIRECTED := \
 	m4_histogram_reads:1,2:team,verilator:90000 \
 	m5_after_loss:1,2:team,verilator:20000 \
 	history_full:1,2:team,verilator:250000 \
-	long_stretch:1,2:team,verilator:80000
+	long_stretch:1,2:team,verilator:80000 \
+	release_after_loss:1,2:team,verilator:60000
 
 # Measurement cases in make measure, on the team simulator: case, cycle limit.
 # The histogram reads and the full history of make test are measured as well.

@@ -866,6 +866,34 @@ def long_stretch(seed=1):
     return test
 
 
+@case
+def release_after_loss(seed=1):
+    test = Case("release_after_loss", seed)
+    test.meta["checks"] = ["events stored before an upstream loss leave the history once their triggers are done",
+                           "no drop although both halves together exceed the history"]
+    test.start_cycle(masks=spec.CTRL_IRQ_LOST | spec.CTRL_IRQ_DONE, predelay=1, gate=4, long_delay=32767,
+                     rossi_shift=0)
+
+    # Keep every event inside the long delay of every later trigger, so only the release frees the first half
+    spacing = 6 * UNITS
+    before_count = 1300
+    after_count = 900
+    time = 60_000_000 * UNITS
+    before = [gen.Event(time + index * spacing, index % 16) for index in range(before_count)]
+    loss = gen.Event(before[-1].time + spacing, 5, flags=spec.AFTER_LOSS)
+    clock = test.send(before + [loss], test.clock + 5)
+
+    # Leave the engines idle long enough to pass the first half, then send the second
+    gap = 10_000
+    first = loss.time + gap * UNITS
+    after = [gen.Event(first + index * spacing, index % 16) for index in range(after_count)]
+    clock = test.send(after, clock + gap)
+    test.at(clock + 20)
+    test.command(spec.STOP)
+    test.finish()
+    return test
+
+
 # Measurements
 @case
 def rate(seed=1):
