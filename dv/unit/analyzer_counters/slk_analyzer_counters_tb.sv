@@ -13,6 +13,8 @@ module slk_analyzer_counters_tb;
   localparam int unsigned COUNT_CLOCKS = 1_100_000;
   localparam logic [MULTIPLICITY_W-1:0] RA_STEP = '1;
   localparam logic [MULTIPLICITY_W-1:0] A_STEP = MULTIPLICITY_W'((1 << MULTIPLICITY_W) - 3);
+  localparam int unsigned BANK_CLOCKS = 10;
+  localparam int unsigned BANK_INDEX_W = 4;
 
   logic        clk;
   logic        rst_n;
@@ -50,6 +52,26 @@ module slk_analyzer_counters_tb;
       .host_ra(host_ra),
       .host_a(host_a),
       .host_rossi(host_rossi)
+  );
+
+  // Drive a bank of its own, because the register block never selects an index past the last counter
+  logic [COUNTER_COUNT-1:0][MULTIPLICITY_W-1:0] bank_increment;
+  logic [ BANK_INDEX_W-1:0]                     bank_index;
+  logic [             31:0]                     bank_low;
+  logic [             31:0]                     bank_high;
+  logic                                         bank_carry;
+
+  slk_analyzer_counters #(
+      .INCREMENT_W(MULTIPLICITY_W)
+  ) u_bank (
+      .clk(clk),
+      .rst_n(rst_n),
+      .increment(bank_increment),
+      .clear(1'b0),
+      .read_index(bank_index),
+      .read_low(bank_low),
+      .read_high(bank_high),
+      .read_carry(bank_carry)
   );
 
   longint unsigned clock_count;
@@ -111,6 +133,22 @@ module slk_analyzer_counters_tb;
     penable <= 1'b0;
   endtask
 
+  // Read every index of the bank directly
+  task automatic check_bank();
+    logic [31:0] expected;
+    for (int index = 0; index < (1 << BANK_INDEX_W); index++) begin
+      bank_index <= BANK_INDEX_W'(index);
+      @(posedge clk);
+      expected = (index < COUNTER_COUNT) ? 32'(BANK_CLOCKS * (index + 1)) : '0;
+      if (bank_low != expected || bank_high != '0 || bank_carry) begin
+        $display("ERROR counters: bank index %0d reads 0x%08h%08h carry %0d, expected 0x%016h",
+                 index, bank_high, bank_low, bank_carry, 64'(expected));
+        errors++;
+      end
+    end
+    $display("[tb] counters: bank read at all %0d indices", 1 << BANK_INDEX_W);
+  endtask
+
   // Compare both words of one counter
   task automatic check_counter(input string name, input slk_analyzer_counter_e index,
                                input longint unsigned expected);
@@ -141,12 +179,23 @@ module slk_analyzer_counters_tb;
     pstrb = '0;
     control_bus.gate_done = 1'b0;
     control_bus.gate_result = '0;
+    bank_increment = '0;
+    bank_index = '0;
 
     // Reset
     repeat (RESET_CLOCKS) @(posedge clk);
     rst_n <= 1'b1;
     repeat (SETTLE_CLOCKS) @(posedge clk);
     check_counter("SUM_RA after reset", COUNT_SUM_RA, 0);
+
+    // Count a different step in each counter of the bank and read past its end
+    for (int index = 0; index < COUNTER_COUNT; index++) begin
+      bank_increment[index] <= MULTIPLICITY_W'(index + 1);
+    end
+    repeat (BANK_CLOCKS) @(posedge clk);
+    bank_increment <= '0;
+    repeat (2) @(posedge clk);
+    check_bank();
 
     // Report the largest results every clock
     $display("[tb] counters: %0d results of R+A %0d and A %0d", COUNT_CLOCKS, RA_STEP, A_STEP);
