@@ -531,10 +531,15 @@ def run(ids, jobs, timeout):
     killed = counts.get("killed", 0)
     judged = killed + counts.get("survived", 0)
     print("mutants: " + ", ".join(f"{count} {status}" for status, count in sorted(counts.items())))
+    # The block and the analyzer each have their own waiver limit
     waivers = read_waivers()
-    if len(waivers) > WAIVER_LIMIT:
-        print(f"FAIL mutants: {len(waivers)} waivers, at most {WAIVER_LIMIT} allowed")
-        return 1
+    design = {row["id"]: row["unit"].startswith("slk_analyzer_") for row in rows}
+    for analyzer in (False, True):
+        count = sum(1 for identifier in waivers if design.get(identifier, False) == analyzer)
+        if count > WAIVER_LIMIT:
+            print(f"FAIL mutants: {count} waivers for the {'analyzer' if analyzer else 'block'}, "
+                  f"at most {WAIVER_LIMIT} allowed")
+            return 1
     unwaived = 0
     for row in chosen:
         if row["status"] == "survived":
