@@ -12,8 +12,8 @@ COVERAGE_VERILATOR := $(VERILATOR_SIM) --coverage-line --coverage-user -Wno-UNOP
 
 # Unit tests on Verilator and every directed case of both top levels
 COVERAGE_UNITS := $(foreach name,$(filter-out $(TOP_TESTS) $(ANALYZER_TESTS),$(filter $(T),$(TESTS))),$(if $(filter verilator,$($(name)_SIMS)),$(name)))
-COVERAGE_CASES := $(foreach entry,$(TOP_DIRECTED),$(if $(filter top_$(call top_field,$(entry),1),$(T)),$(call top_field,$(entry),1)))
-COVERAGE_ANALYZER_CASES := $(foreach entry,$(ANALYZER_DIRECTED),$(if $(filter analyzer_$(call top_field,$(entry),1),$(T)),$(call top_field,$(entry),1)))
+COVERAGE_CASES := $(foreach entry,$(TOP_DIRECTED),$(if $(filter $(T),top_$(call top_field,$(entry),1)),$(call top_field,$(entry),1)))
+COVERAGE_ANALYZER_CASES := $(foreach entry,$(ANALYZER_DIRECTED),$(if $(filter $(T),analyzer_$(call top_field,$(entry),1)),$(call top_field,$(entry),1)))
 coverage_limit = $(call top_field,$(filter $(1):%,$(TOP_DIRECTED)),4)
 coverage_analyzer_limit = $(call top_field,$(filter $(1):%,$(ANALYZER_DIRECTED)),4)
 
@@ -57,6 +57,9 @@ $(foreach name,$(COVERAGE_UNITS),$(foreach seed,$($(name)_SEEDS),$(eval $(call c
 $(foreach case,$(COVERAGE_CASES),$(foreach seed,$(top_$(case)_SEEDS),$(eval $(call coverage_run,top_$(case)/$(seed),$(COVERAGE_DIR)/top/obj/sim,$(top_$(case)_PRE),$(seed),+case=$(TOP_CASES)/$(case) +out=$$$$dir +max_clocks=$(call coverage_limit,$(case)) +progress=0))))
 $(foreach case,$(COVERAGE_ANALYZER_CASES),$(foreach seed,$(analyzer_$(case)_SEEDS),$(eval $(call coverage_run,analyzer_$(case)/$(seed),$(COVERAGE_DIR)/analyzer/obj/sim,$(analyzer_$(case)_PRE),$(seed),+case=$(ANALYZER_CASES)/$(case) +out=$$$$dir +max_clocks=$(call coverage_analyzer_limit,$(case)) +progress=0))))
 
+# Check the analyzer alone when T selects only its tests (T='analyzer_%')
+COVERAGE_SCOPE := $(if $(filter-out analyzer_%,$(COVERAGE_RUNS)),,--only analyzer --chapter "Multiplicity analyzer")
+
 # Merge, report per file and in total, and check the floor and the cover points
 coverage: $(addprefix coverage-run-,$(subst /,-,$(COVERAGE_RUNS)))
 	@data=""; for run in $(COVERAGE_RUNS); do \
@@ -67,7 +70,7 @@ coverage: $(addprefix coverage-run-,$(subst /,-,$(COVERAGE_RUNS)))
 	@verilator_coverage --write-info $(COVERAGE_DIR)/coverage.info $(COVERAGE_DIR)/merged.dat
 	@python3 $(COVERAGE_REPORT) --data $(COVERAGE_DIR)/merged.dat --exclusions $(COVERAGE_EXCLUSIONS) \
 	  --plan doc/verification.rst --minimum $(COVERAGE_MIN) --uncovered $(COVERAGE_DIR)/uncovered.txt \
-	  --part analyzer=rtl/slk_analyzer_ \
+	  --part analyzer=rtl/slk_analyzer_ $(COVERAGE_SCOPE) \
 	  $(addprefix --result ,$(addsuffix /result,$(addprefix $(COVERAGE_DIR)/,$(COVERAGE_RUNS))))
 
 .PHONY: coverage

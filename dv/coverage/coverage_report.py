@@ -67,9 +67,18 @@ def read_exclusions(path):
     return exclusions, errors
 
 
-def plan_cover_points(path):
+def plan_cover_points(path, chapter=None):
     # Every section of the plan titled Cover points, whatever its level
     text = Path(path).read_text()
+    if chapter:
+        # Keep the chapter alone, up to the next heading of its own level
+        match = re.search(rf"\n{re.escape(chapter)}\n([-=~])\1{{2,}}\n", text)
+        if not match:
+            return []
+        text = text[match.start():]
+        following = re.search(rf"\n\S[^\n]*\n{re.escape(match.group(1))}{{3,}}\n", text[match.end() - match.start():])
+        if following:
+            text = text[:match.end() - match.start() + following.start()]
     names = []
     for start in [match.start() for match in re.finditer(r"\nCover points\n[-=~]{3,}\n", text)]:
         section = text[start:]
@@ -96,6 +105,8 @@ def main():
     parser.add_argument("--result", action="append", default=[])
     parser.add_argument("--part", action="append", default=[],
                         help="NAME=PREFIX, files counted on their own as well as in the total")
+    parser.add_argument("--only", help="check one part alone: its files, exclusions and cover points")
+    parser.add_argument("--chapter", help="title of the plan chapter that holds the part's cover points")
     options = parser.parse_args()
     failures = []
 
@@ -114,6 +125,16 @@ def main():
     points, covers = parse_data(options.data)
     exclusions, errors = read_exclusions(options.exclusions)
     failures.extend(errors)
+    parts = [part.split("=", 1) for part in options.part]
+    scope = ""
+    if options.only:
+        scope = dict(parts).get(options.only)
+        if scope is None or not options.chapter:
+            failures.append(f"part {options.only} needs --part {options.only}=PREFIX and --chapter")
+            scope = "rtl/"
+        print(f"coverage: checking part {options.only} alone ({scope}*), other files and their "
+              f"exclusions and cover points are not checked in this run")
+        exclusions = [exclusion for exclusion in exclusions if exclusion["file"].startswith(scope)]
     sources = {}
 
     def source(file, line):
@@ -133,7 +154,7 @@ def main():
     line_excluded = defaultdict(set)
     arms = defaultdict(list)
     for (file, line, column, arm, spans), count in sorted(points.items()):
-        if not file.startswith("rtl/") or file.startswith(SKIPPED):
+        if not file.startswith("rtl/") or file.startswith(SKIPPED) or not file.startswith(scope):
             continue
         excluded = None
         for exclusion in exclusions:
@@ -179,8 +200,7 @@ def main():
         print(f"coverage: {file:34} {lines_hit:5}/{lines:<5} {percent(lines_hit, lines):5.1f}% "
               f"{arms_hit:5}/{arm_total:<5} {percent(arms_hit, arm_total):5.1f}% {excluded_lines:15}")
     # Give each part on its own, then the total
-    parts = [part.split("=", 1) for part in options.part]
-    for name, prefix in parts + [("total", "")]:
+    for name, prefix in (parts if not options.only else []) + [(options.only or "total", "")]:
         chosen = [row for row in rows if row[0].startswith(prefix)]
         lines_hit, lines, arms_hit, arm_total = (sum(row[index] for row in chosen) for index in range(1, 5))
         line_percent = percent(lines_hit, lines)
@@ -200,7 +220,7 @@ def main():
         print(f"coverage: not covered {entry}")
 
     # Count the cover points of the test plan
-    names = plan_cover_points(options.plan)
+    names = plan_cover_points(options.plan, options.chapter if options.only else None)
     if not names:
         failures.append(f"no cover points found in {options.plan}")
     for name in names:
