@@ -822,6 +822,14 @@ with seeds 1 and 2. The seeds change the random start state of the design and
    * - ``analyzer_history_full``
      - a stream that outruns the engines until the history fills
      - history and loss
+   * - ``analyzer_long_stretch``
+     - 2,348 events with no break and no drop, so the gate engine forgets
+       the last break, and ``ENABLE`` written with the low byte strobe alone
+     - history, byte strobes
+   * - ``analyzer_release_after_loss``
+     - 1,300 events, an upstream loss, an idle stretch and 900 more events,
+       all within the long delay of every later trigger, with no drop
+     - history and loss
    * - ``system_correlated``
      - the system test below, on the team simulator with seeds 1 and 2
      - M3
@@ -937,3 +945,181 @@ the slang front end, with the RAM macros as black boxes and their Icarus
 models read as usual. Icarus has no concurrent assertions, so these runs have
 neither the monitors nor the bound checkers. The target is not part of
 ``make ci``.
+
+Cover points
+~~~~~~~~~~~~
+
+``dv/analyzer/slk_tb_analyzer_cover.sv`` is bound into ``slk_analyzer_top``
+in every team simulator and Verilator run of the analyzer's cases. It carries
+these cover points as ``cover property`` statements and prints their counts at
+the end of the run (lines starting with ``[tb] cover analyzer``). The APB and
+stream cover points of the block that the analyzer's monitors share
+(``cover_read``, ``cover_write``, ``cover_read_error``, ``cover_write_error``,
+``cover_partial_strobe``, ``cover_back_to_back``,
+``cover_access_at_clock_zero``, ``cover_reset_while_valid``) must be reached
+in the analyzer's runs as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Event
+   * - ``cover_frame_early_last``
+     - framing error by ``tlast`` on a first beat, while enabled
+   * - ``cover_frame_missing_last``
+     - framing error by a second beat without ``tlast``, while enabled
+   * - ``cover_refused_start``, ``cover_refused_stop``,
+       ``cover_refused_clear``
+     - a single ``START``, ``STOP`` or ``CLEAR`` answered with ``pslverr``
+   * - ``cover_refused_enable``
+     - a ``CTRL`` write that would change ``ENABLE`` while running or
+       draining, answered with ``pslverr``
+   * - ``cover_break``
+     - an event stored with its break bit after an earlier stored event
+   * - ``cover_anchor_move``
+     - the anchor moved to a stored event after an earlier stored event
+       (after a drop or an upstream loss)
+   * - ``cover_ra_bin_255``, ``cover_a_bin_255``
+     - an increment of bin 255 of the R+A or A histogram taken
+   * - ``cover_rossi_truncated``
+     - a trigger counted in ``ROSSI_TRUNCATED``
+   * - ``cover_history_full``
+     - the history reports full to the input
+   * - ``cover_ra_read_stalled``, ``cover_a_read_stalled``,
+       ``cover_rossi_read_stalled``
+     - a host read of that histogram in a clock with an increment offered
+
+Coverage
+~~~~~~~~
+
+``make coverage`` builds the analyzer's testbench once more with line and
+user coverage and runs every case of the list above with its seeds, beside
+the unit tests ``analyzer_history`` and ``analyzer_histogram`` (4 seeds each)
+and ``analyzer_counters`` (2 seeds). The report gives the analyzer's files
+(``rtl/slk_analyzer_*``) on their own and fails when their line or branch
+coverage is below 90 %, as for the total. ``slk_analyzer_top`` has only
+continuous assignments, so it has no points.
+
+To check the analyzer alone, select its tests:
+
+.. code-block:: sh
+
+   make -j3 coverage T='analyzer_%'
+
+This run checks only the analyzer's files, their exclusions and the cover
+points of this chapter, as ``dv/coverage/README.rst`` describes. The full
+``make coverage`` checks them as well.
+
+The analyzer's run (``make -j3 coverage T='analyzer_%'``) of its 20 cases
+and three unit tests, 50 runs in all, passed and gave these figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Result
+   * - analyzer lines
+     - 791 of 793 (99.7 %), none excluded
+   * - analyzer branches
+     - 281 of 282 (99.6 %), one arm excluded
+   * - cover points
+     - all 23 reached (24 counts, because both monitors have
+       ``cover_back_to_back``), the fewest being ``cover_frame_missing_last``
+       and ``cover_reset_while_valid`` (2 each)
+
+With the case files already written by ``make test``, the run took 1 minute
+8 seconds of wall time and 2 minutes 31 seconds of processor time with
+``-j3`` on the shared machine, its four Verilator builds included.
+
+One branch and its two lines are not reached. They are the clamp of
+``ROSSI_SHIFT`` in the Rossi engine (``rtl/slk_analyzer_rossi.sv``, the arm
+for shifts above 6). The register block already clamps the value on every
+write and resets it to 6, so only a random start state in a clock of reset
+could take this arm. It is left uncovered rather than excluded, because an
+exclusion that is executed fails the run.
+
+The one exclusion in the analyzer's files is the ``else`` arm of the access
+phase counter in ``rtl/slk_analyzer_registers.sv``, with its reason in
+``dv/coverage/exclusions.txt``.
+
+Mutants
+~~~~~~~
+
+Rows m035 to m064 of ``dv/mutants/mutants.tsv`` are deliberate test bugs in
+the analyzer's units, drawn by ``python3 scripts/mutants.py draw 30 --only``
+with the analyzer's unit files, 15 on control lines and 15 on data lines.
+Each row names one test on Verilator. The history and the histogram run their
+unit tests, and the other units were drawn with one directed case each:
+``analyzer_framing_order`` for the input, ``analyzer_gate_edges`` for the
+gate engine, ``analyzer_rossi_truncation`` for the Rossi engine,
+``analyzer_clear_readback`` for the counters and ``analyzer_commands`` for
+the registers. A row counts as killed only when its test fails, by the
+testbench, an assertion, the cycle limit or the model check. You can run
+some rows alone:
+
+.. code-block:: sh
+
+   python3 scripts/mutants.py run m035 m036 --jobs 3
+
+Each copy is deleted as soon as its row is judged, and only the last 64 kB of
+its log is kept in ``build/mutants/<row>.log``.
+
+In the first run, 21 rows were killed by the tests they were drawn with. The
+rows below survived it and now name the test that kills them. The new case
+``analyzer_release_after_loss`` and the direct read of a counter bank past
+its last counter in ``analyzer_counters`` were written for them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 28 32 30
+
+   * - Row
+     - Fault
+     - Survived
+     - Result
+   * - m035
+     - the release of the events stored before a loss is cancelled without a
+       loaded trigger
+     - ``analyzer_gate_edges``
+     - killed by ``analyzer_release_after_loss``
+   * - m039
+     - an index past the last counter reads all ones, which the register block
+       never selects
+     - ``analyzer_clear_readback``
+     - killed by ``analyzer_counters``
+   * - m048
+     - a ``GATE`` of 0 is kept and all ones is taken as 1
+     - ``analyzer_commands``
+     - killed by ``analyzer_registers``
+   * - m050
+     - the held high word of a counter is 0
+     - ``analyzer_commands``
+     - killed by ``analyzer_counters``
+   * - m051
+     - the carry into the high half of a counter is lost
+     - ``analyzer_clear_readback``
+     - killed by ``analyzer_counters``
+   * - m061
+     - the high word is held on every read but a counter's low word
+     - ``analyzer_commands``
+     - killed by ``analyzer_counters``
+   * - m062
+     - the count of stored events sticks at all ones
+     - ``analyzer_gate_edges``
+     - killed by ``analyzer_release_after_loss``
+   * - m063
+     - no anchor is pending after reset or an enable
+     - ``analyzer_framing_order``
+     - killed by ``analyzer_config_between_cycles``
+
+Row m060 (``grant_index = '1`` in the history's arbiter) survived
+``analyzer_history`` and is waived as equivalent in
+``dv/mutants/waivers.tsv``. The default of ``grant_index`` is used only
+while ``grant`` is 0, and then ``last_grant_q`` is not loaded. The block and
+the analyzer each allow two waivers, and m060 is the analyzer's only one.
+
+With ``--jobs 3`` on the shared machine under heavy load, the run of the 30
+rows took 14 minutes of wall time and 25 minutes of processor time, and the
+run of the eight rows with their new tests took 4 minutes of wall time and
+7 minutes of processor time. Every row ran on Verilator, with the baseline
+of each test run first. Of the 30 rows, 29 are killed and m060 is waived.
