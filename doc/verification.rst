@@ -35,6 +35,8 @@ virtual environment in ``build/venv``.
      - the long measurement runs, each followed by the figures of merit
    * - ``make test-top_registers_netlist-icarus``
      - the register case on Icarus through a written-out netlist
+   * - ``make test-icarus``
+     - every directed case of the block on Icarus through the same netlist
 
 A run leaves its files in ``build/test/top_<case>/<simulator>/<seed>/``:
 ``run.log`` from the simulator, ``records.txt`` and ``apb.txt`` from the
@@ -92,7 +94,13 @@ bus-functional models, so an Icarus run still catches them.
 Icarus cannot read the interface ports between the units. For Icarus the
 design is first elaborated by Yosys with the slang front end and written out
 as one flat module, ``slk_top_netlist``, with the RAM macros left as black
-boxes. The Icarus model files of the macros are then read as usual.
+boxes. The Icarus model files of the macros are then read as usual. One
+Icarus image of this netlist and the testbench serves every case.
+
+A netlist that keeps the units and their interfaces as module ports can be
+written the same way (``--best-effort-hierarchy``), but it simulated no
+faster: the register case took 99 seconds against 85 for the flat netlist,
+both about 55 clocks a second. So the flat netlist stays.
 
 Files
 ~~~~~
@@ -412,6 +420,10 @@ the reset. The long runs that measure the figures of merit are kept in
    * - ``top_registers_netlist``
      - Icarus 1, run by ``make ci`` beside ``make test``
      - the register case on the netlist that Icarus reads
+     - portability of the design and testbench
+   * - ``top_<case>_netlist``
+     - Icarus 1, run by ``make test-icarus``, outside ``make ci``
+     - every directed case above on the netlist that Icarus reads
      - portability of the design and testbench
 
 The mutant runs also use ``make test-top_overrange_stuck-verilator``, which
