@@ -932,4 +932,6 @@ Icarus, through a flat netlist of ``slk_analyzer_top`` that Yosys writes with
 the slang front end, with the RAM macros as black boxes and their Icarus
 models read as usual. Icarus has no concurrent assertions, so these runs have
 neither the monitors nor the bound checkers. The target is not part of
-``make ci``.
+``make ci``, because the measurement cases are long on Icarus (about 25
+minutes for ``rate``). In the latest runs all 21 cases passed with the model
+check.
