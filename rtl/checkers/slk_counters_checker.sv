@@ -60,35 +60,52 @@ module slk_counters_checker #(
     end
   end
 
-  // Check each event counter
-  for (genvar index = 0; index < EVENT_COUNTERS; index++) begin : gen_event
-    assert property (@(posedge clk) disable iff (!rst_n || !past_valid_q)
-        clear_q |-> count_snapshot[index] + count[index] == expected_q[index])
-    else $error("counters: event counter %0d lost a count in a clear", index);
+  // Mark the counters that break each rule
+  logic [EVENT_COUNTERS-1:0] event_lost;
+  logic [EVENT_COUNTERS-1:0] event_stale;
+  logic [EVENT_COUNTERS-1:0] event_miscounted;
+  logic [ TIME_COUNTERS-1:0] time_lost;
+  logic [ TIME_COUNTERS-1:0] time_stale;
+  logic [ TIME_COUNTERS-1:0] time_miscounted;
 
-    assert property (@(posedge clk) disable iff (!rst_n || !past_valid_q)
-        snapshot_q |-> count_snapshot[index] == before_q[index])
-    else $error("counters: event counter %0d snapshot is not the old count", index);
-
-    assert property (@(posedge clk) disable iff (!rst_n || !past_valid_q)
-        !clear_q |-> count[index] == expected_q[index])
-    else $error("counters: event counter %0d miscounted", index);
+  always_comb begin
+    for (int index = 0; index < EVENT_COUNTERS; index++) begin
+      event_lost[index] = count_snapshot[index] + count[index] != expected_q[index];
+      event_stale[index] = count_snapshot[index] != before_q[index];
+      event_miscounted[index] = count[index] != expected_q[index];
+    end
+    for (int index = 0; index < TIME_COUNTERS; index++) begin
+      time_lost[index] = time_snapshot[index] + time_value[index] != time_expected_q[index];
+      time_stale[index] = time_snapshot[index] != time_before_q[index];
+      time_miscounted[index] = time_value[index] != time_expected_q[index];
+    end
   end
 
-  // Check each time counter
-  for (genvar index = 0; index < TIME_COUNTERS; index++) begin : gen_time
-    assert property (@(posedge clk) disable iff (!rst_n || !past_valid_q)
-        clear_q |-> time_snapshot[index] + time_value[index] == time_expected_q[index])
-    else $error("counters: time counter %0d lost a count in a clear", index);
+  // Check the event counters
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid_q)
+      clear_q |-> event_lost == '0)
+  else $error("counters: event counters %b lost a count in a clear", event_lost);
 
-    assert property (@(posedge clk) disable iff (!rst_n || !past_valid_q)
-        snapshot_q |-> time_snapshot[index] == time_before_q[index])
-    else $error("counters: time counter %0d snapshot is not the old count", index);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid_q)
+      snapshot_q |-> event_stale == '0)
+  else $error("counters: event counter snapshots %b are not the old count", event_stale);
 
-    assert property (@(posedge clk) disable iff (!rst_n || !past_valid_q)
-        !clear_q |-> time_value[index] == time_expected_q[index])
-    else $error("counters: time counter %0d miscounted", index);
-  end
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid_q)
+      !clear_q |-> event_miscounted == '0)
+  else $error("counters: event counters %b miscounted", event_miscounted);
+
+  // Check the time counters
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid_q)
+      clear_q |-> time_lost == '0)
+  else $error("counters: time counters %b lost a count in a clear", time_lost);
+
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid_q)
+      snapshot_q |-> time_stale == '0)
+  else $error("counters: time counter snapshots %b are not the old count", time_stale);
+
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid_q)
+      !clear_q |-> time_miscounted == '0)
+  else $error("counters: time counters %b miscounted", time_miscounted);
 
 endmodule
 
