@@ -269,30 +269,42 @@ module slk_merger_checker
   assert property (@(posedge clk) disable iff (!rst_n) empty == (held == '0))
   else $error("merger: empty is %0d with %0d records held", empty, held);
 
-  // Queue bounds
-  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : gen_queue
-    assert property (@(posedge clk) disable iff (!rst_n) count[channel] <= COUNT_W'(DEPTH))
-    else $error("merger: queue %0d overflow", channel);
+  // Mark the queues that break each rule
+  logic [NUM_CHANNELS-1:0] queue_overflow;
+  logic [NUM_CHANNELS-1:0] queue_underflow;
+  logic [NUM_CHANNELS-1:0] queue_filled_past;
+  logic [NUM_CHANNELS-1:0] queue_pointers_off;
+  logic [NUM_CHANNELS-1:0] queue_eligible_off;
 
-    assert property (@(posedge clk) disable iff (!rst_n)
-        pop && pick_channel == CHANNEL_INDEX_W'(channel) |-> count[channel] != '0)
-    else $error("merger: queue %0d underflow", channel);
-
-    assert property (@(posedge clk) disable iff (!rst_n)
-        accept && arrival_channel[CHANNEL_INDEX_W-1:0] == CHANNEL_INDEX_W'(channel)
-        |-> count[channel] != COUNT_W'(DEPTH))
-    else $error("merger: record accepted into full queue %0d", channel);
-
-    assert property (@(posedge clk) disable iff (!rst_n)
-        write_slot[channel] == read_slot[channel] + SLOT_W'(count[channel]))
-    else $error("merger: queue %0d pointers disagree with its count", channel);
-
-    assert property (@(posedge clk) disable iff (!rst_n)
-        eligible[channel] == (count[channel] != '0 && releasable(
-        past[2], head_ts[channel]
-    )))
-    else $error("merger: queue %0d eligibility is not the release rule", channel);
+  always_comb begin
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      queue_overflow[channel] = count[channel] > COUNT_W'(DEPTH);
+      queue_underflow[channel] = pop && pick_channel == CHANNEL_INDEX_W'(channel)
+          && count[channel] == '0;
+      queue_filled_past[channel] = accept
+          && arrival_channel[CHANNEL_INDEX_W-1:0] == CHANNEL_INDEX_W'(channel)
+          && count[channel] == COUNT_W'(DEPTH);
+      queue_pointers_off[channel] = write_slot[channel] != read_slot[channel] + SLOT_W'(count[channel]);
+      queue_eligible_off[channel] = eligible[channel]
+          != (count[channel] != '0 && releasable(past[2], head_ts[channel]));
+    end
   end
+
+  // Queue bounds
+  assert property (@(posedge clk) disable iff (!rst_n) queue_overflow == '0)
+  else $error("merger: queues %b overflow", queue_overflow);
+
+  assert property (@(posedge clk) disable iff (!rst_n) queue_underflow == '0)
+  else $error("merger: queues %b underflow", queue_underflow);
+
+  assert property (@(posedge clk) disable iff (!rst_n) queue_filled_past == '0)
+  else $error("merger: record accepted into full queues %b", queue_filled_past);
+
+  assert property (@(posedge clk) disable iff (!rst_n) queue_pointers_off == '0)
+  else $error("merger: queues %b pointers disagree with their counts", queue_pointers_off);
+
+  assert property (@(posedge clk) disable iff (!rst_n) queue_eligible_off == '0)
+  else $error("merger: queues %b eligibility is not the release rule", queue_eligible_off);
 
   assert property (@(posedge clk) disable iff (!rst_n) out_count <= OUT_COUNT_W'(2))
   else $error("merger: output stage overflow");
