@@ -56,24 +56,32 @@ module slk_registers_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> prdata == '0)
   else $error("registers: failed access returns data");
 
-  // Check the apply copy of each channel
-  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : gen_channel
-    assert property (@(posedge clk) disable iff (!rst_n)
-        apply_copy[channel] |-> apply_pending[channel] && channel_idle[channel])
-    else $error("registers: channel %0d copied without a pending, idle channel", channel);
+  // Check the apply copy of every channel
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (apply_copy & ~(apply_pending & channel_idle)) == '0)
+  else
+    $error(
+        "registers: channels %b copied without a pending, idle channel",
+        apply_copy & ~(apply_pending & channel_idle)
+    );
 
-    assert property (@(posedge clk) disable iff (!rst_n)
-        apply_pending[channel] && channel_idle[channel] |-> apply_copy[channel])
-    else $error("registers: channel %0d idle with apply pending but no copy", channel);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (apply_pending & channel_idle & ~apply_copy) == '0)
+  else
+    $error(
+        "registers: channels %b idle with apply pending but no copy",
+        apply_pending & channel_idle & ~apply_copy
+    );
 
-    assert property (@(posedge clk) disable iff (!rst_n || !past_valid_q)
-        applied[channel] == copy_q[channel])
-    else $error("registers: channel %0d applied strobe not one clock after the copy", channel);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid_q) applied == copy_q)
+  else
+    $error(
+        "registers: channels %b applied strobe not one clock after the copy", applied ^ copy_q
+    );
 
-    assert property (@(posedge clk) disable iff (!rst_n || !past_valid_q)
-        copy_q[channel] |-> !apply_pending[channel])
-    else $error("registers: channel %0d still pending after its copy", channel);
-  end
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid_q)
+      (copy_q & apply_pending) == '0)
+  else $error("registers: channels %b still pending after their copy", copy_q & apply_pending);
 
 endmodule
 
