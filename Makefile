@@ -333,6 +333,16 @@ MUTANT_JOBS ?= 2
 mutants:
 	@python3 scripts/mutants.py run --jobs $(MUTANT_JOBS)
 
+# Deliberate faults from dv/checkers/firing.tsv, each run on both simulators in its own copy of
+# the tree to show that its assertion fires. It builds over a hundred copies, so make ci leaves
+# it out.
+FIRING_JOBS ?= 3
+
+checker-firing:
+	@python3 scripts/mutants.py --table dv/checkers/firing.tsv run --message --jobs $(FIRING_JOBS)
+
+.PHONY: checker-firing
+
 versions:
 	@$(TEAM_TOOLS_VERSION)
 	@verilator --version; iverilog -V 2>&1 | head -1; slang --version; yosys -V

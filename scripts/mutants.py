@@ -18,6 +18,9 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 RANDOM_SOURCE = ROOT / "dv" / "mutants" / "random_source.txt"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
 WAIVER_LIMIT = 2
+# With --message, a row is judged on each simulator column by the assertion text in its log
+SIMULATORS = ["verilator", "team"]
+BY_MESSAGE = False
 WORK = ROOT / "build" / "mutants"
 COLUMNS = ["id", "file", "line", "old", "new", "unit", "kind", "test", "status"]
 TABLE_HEAD = [
@@ -250,6 +253,8 @@ def read_waivers():
 
 
 def read_table():
+    # Another table brings its own header row and comment lines
+    global COLUMNS, TABLE_HEAD
     rows = []
     if not TABLE.exists():
         return rows
@@ -258,8 +263,10 @@ def read_table():
             continue
         fields = text.split("\t")
         if fields[0] == "id":
+            COLUMNS = fields
             continue
         rows.append(dict(zip(COLUMNS, fields)))
+    TABLE_HEAD = [line for line in TABLE.read_text().splitlines() if line.startswith("#")]
     return rows
 
 
@@ -380,7 +387,7 @@ def run_make(folder, target, timeout, log):
     return code, time.monotonic() - start
 
 
-def judge(folder, target, code, log):
+def judge(folder, target, code, log, message=None):
     if code == "timeout":
         return "timeout"
     name, simulator = target[len("test-"):].rsplit("-", 1)
@@ -396,9 +403,13 @@ def judge(folder, target, code, log):
     if code == 0:
         return "survived"
     text = Path(log).read_text(errors="replace")
-    if re.search(rf"^FAIL {re.escape(name)} {simulator} seed", text, re.M):
+    if not re.search(rf"^FAIL {re.escape(name)} {simulator} seed", text, re.M):
+        return "error"
+    if message is None:
         return "killed"
-    return "error"
+    # Format fields of the message stand for any value
+    pattern = re.sub(r"%0?[dbhx]", ".*?", re.escape(message))
+    return "fired" if re.search(pattern, text) else "failed without the message"
 
 
 def find_line(lines, number, old):
@@ -409,6 +420,13 @@ def find_line(lines, number, old):
     return matches[0] if len(matches) == 1 else None
 
 
+def targets(row):
+    # Each simulator column of a message table names a run and takes its result
+    if not BY_MESSAGE:
+        return [(row["test"], "status")]
+    return [(f"test-{row['test']}-{name}", name) for name in SIMULATORS if name in row]
+
+
 def run_one(row, timeout):
     folder = WORK / row["id"]
     make_copy(folder)
@@ -416,14 +434,18 @@ def run_one(row, timeout):
     lines = path.read_text().splitlines() if path.exists() else []
     number = find_line(lines, int(row["line"]), unescape(row["old"]))
     if number is None:
-        return row["id"], "line gone", 0.0, row["line"]
+        return row["id"], {column: "line gone" for _, column in targets(row)}, 0.0, row["line"]
     original = lines[number - 1]
     indent = original[:len(original) - len(original.lstrip())]
     lines[number - 1] = indent + unescape(row["new"])
     path.write_text("\n".join(lines) + "\n")
-    log = folder / "mutant.log"
-    code, seconds = run_make(folder, row["test"], timeout, log)
-    return row["id"], judge(folder, row["test"], code, log), seconds, number
+    results, seconds = {}, 0.0
+    for target, column in targets(row):
+        log = folder / f"mutant-{column}.log"
+        code, spent = run_make(folder, target, timeout, log)
+        message = row["assertion"] if BY_MESSAGE else None
+        results[column], seconds = judge(folder, target, code, log, message), seconds + spent
+    return row["id"], results, seconds, number
 
 
 def baseline(test, timeout):
@@ -467,19 +489,19 @@ def run(ids, jobs, timeout):
     WORK.mkdir(parents=True, exist_ok=True)
 
     # Check each test unmutated first
-    tests = sorted({row["test"] for row in chosen})
+    tests = sorted({target for row in chosen for target, _ in targets(row)})
     ready = {}
-    for test in tests:
-        state, seconds = baseline(test, timeout)
-        ready[test] = state == "passes"
-        print(f"baseline: {test} {state} ({seconds:.0f} s)", flush=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for test, (state, seconds) in zip(tests, pool.map(lambda test: baseline(test, timeout), tests)):
+            ready[test] = state == "passes"
+            print(f"baseline: {test} {state} ({seconds:.0f} s)", flush=True)
 
     results = {}
     lines_now = {}
     pending = []
     for row in chosen:
-        if not ready[row["test"]]:
-            results[row["id"]] = "not run"
+        if not all(ready[target] for target, _ in targets(row)):
+            results[row["id"]] = {column: "not run" for _, column in targets(row)}
             print(f"mutant: {row['id']} not run, {row['test']} has no passing baseline", flush=True)
         else:
             pending.append(row)
@@ -489,14 +511,16 @@ def run(ids, jobs, timeout):
             identifier, status, seconds, number = future.result()
             results[identifier] = status
             lines_now[identifier] = number
-            print(f"mutant: {identifier} {status} ({seconds:.0f} s) [{done}/{len(pending)}]", flush=True)
+            shown = ", ".join(f"{column} {state}" if BY_MESSAGE else state for column, state in status.items())
+            print(f"mutant: {identifier} {shown} ({seconds:.0f} s) [{done}/{len(pending)}]", flush=True)
 
     for row in rows:
-        if row["id"] in results:
-            row["status"] = results[row["id"]]
+        row.update(results.get(row["id"], {}))
         if row["id"] in lines_now:
             row["line"] = lines_now[row["id"]]
     write_table(rows)
+    if BY_MESSAGE:
+        return summarize_firing(chosen)
 
     counts = {}
     for row in chosen:
@@ -523,6 +547,17 @@ def run(ids, jobs, timeout):
     return 0 if unwaived == 0 else 1
 
 
+def summarize_firing(chosen):
+    # Every row must fire its own assertion on every simulator
+    runs = [(row["id"], column, row[column]) for row in chosen for _, column in targets(row)]
+    missed = [run for run in runs if run[2] != "fired"]
+    for identifier, column, status in missed:
+        print(f"not fired: {identifier} {column} {status}")
+    print(f"firing: {len(runs) - len(missed)} of {len(runs)} runs fired their assertion")
+    print("PASS firing" if not missed else "FAIL firing: some assertions did not fire")
+    return 0 if not missed else 1
+
+
 def prune():
     # Drop rows that do not build or whose line has gone
     rows = read_table()
@@ -533,7 +568,7 @@ def prune():
 
 
 def main():
-    global TABLE
+    global TABLE, WORK, BY_MESSAGE
     parser = argparse.ArgumentParser(description=__doc__)
     commands = parser.add_subparsers(dest="command", required=True)
     draw_parser = commands.add_parser("draw", help="add N rows to the table")
@@ -543,13 +578,17 @@ def main():
     run_parser.add_argument("ids", nargs="*")
     run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 4))
     run_parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds per run")
+    run_parser.add_argument("--message", action="store_true",
+                            help="judge each simulator column by the row's assertion message")
     commands.add_parser("prune", help="drop rows that do not build or whose line is gone")
     parser.add_argument("--table", type=Path, default=TABLE, help="table file (for trials)")
     args = parser.parse_args()
     TABLE = args.table.resolve()
+    WORK = ROOT / "build" / TABLE.stem
     if args.command == "draw":
         return draw(args.count, args.only)
     if args.command == "run":
+        BY_MESSAGE = args.message
         return run(set(args.ids), args.jobs, args.timeout)
     return prune()
 
