@@ -445,6 +445,10 @@ def run_one(row, timeout):
         code, spent = run_make(folder, target, timeout, log)
         message = row["assertion"] if BY_MESSAGE else None
         results[column], seconds = judge(folder, target, code, log, message), seconds + spent
+
+    # Drop the Verilator builds once judged, keeping the logs
+    for built in folder.glob("build/test/*/verilator/obj"):
+        shutil.rmtree(built, ignore_errors=True)
     return row["id"], results, seconds, number
 
 
