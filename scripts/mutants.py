@@ -395,8 +395,8 @@ def judge(folder, target, code, log, message=None):
     if simulator == "verilator":
         built = (runs / "obj" / "sim").exists()
     else:
-        # The testbench prints its own lines only once the simulator has built it
-        built = any(re.search(r"^(\[tb\]|PASS|FAIL)", path.read_text(errors="replace"), re.M)
+        # Testbench lines and run-time errors appear only once the simulator has built the design
+        built = any(re.search(r"^(\[tb\]|PASS|FAIL|ERROR: )", path.read_text(errors="replace"), re.M)
                     for path in runs.glob("*/run.log"))
     if not built:
         return "build error"
