@@ -186,7 +186,8 @@ module slk_merger_checker
     );
 
   // AXI4-Stream rules
-  assert property (@(posedge clk) reset_age_q < 2'd2 |-> !m_axis_tvalid)
+  // Test rst_n itself as well, because the age counter holds no value before the first reset clock
+  assert property (@(posedge clk) !rst_n || reset_age_q < 2'd2 |-> !m_axis_tvalid)
   else $error("merger: TVALID in reset or in the first clock after it");
 
   assert property (@(posedge clk) disable iff (!rst_n)
