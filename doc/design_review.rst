@@ -258,5 +258,7 @@ measurements with ``make measure-analyzer_<case>``.
        triggers stored before the loss and then lets its taps pass every
        entry stored before it. Counted triggers never reach back past the
        anchor, so no count changes.
-     - ``analyzer_history_full`` (a stream that outruns the engines, then
-       normal traffic that is counted again)
+     - ``analyzer_history_full`` (a stream that outruns the engines, then a
+       sparse tail in which the history empties and warms up again),
+       ``analyzer_release_after_loss`` (events stored before an upstream loss
+       leave the history, so both halves fit without a drop)
