@@ -3,7 +3,7 @@ Design review
 
 The architecture was reviewed before any RTL was written, by reviewers who
 had not taken part in it and who worked concrete cases through the plan step
-by step. A second review of the plan added four cases later. Every fault they
+by step. Later reviews of the plan and of changes to it added five cases. Every fault they
 could show is listed below with the fix that went into the design and the test
 or run that covers it.
 
@@ -171,6 +171,21 @@ Second review
      - Idle also requires that no trigger is on its way to the integrator,
        and a pending ``APPLY`` blocks new arms until the copy is made.
      - ``top_apply_busy`` (old settings for an arm or trigger under way, copy waits), ``top_apply_edge``, ``trigger`` (``settings`` case)
+   * - S5
+     - Channels carry a 16-bit sample tick, and the event processor rebuilds
+       the time stamp from ``now``, which is exact only if no sync load falls
+       between a sample and its rebuild. In the clock in which ``RUN`` falls,
+       a channel whose ``APPLY`` copy ended two clocks earlier can report idle
+       while its input register still holds a sample that can arm, so a load
+       in that clock would rebuild that event's stamp across the load.
+     - medium
+     - ``STATUS.IDLE`` stays low for one clock after ``RUN`` falls, so the
+       stopped-and-empty test of a sync load cannot pass in that clock. The
+       event processor's checker asserts that the age of every event at the
+       rebuild stays below ``L_REL``.
+     - ``processor`` (stamps rebuilt across the low-half carry and the 64-bit
+       wrap), ``top_sync``, ``top_sync_mid_run``; no directed case reaches a
+       sync edge in the clock in which ``RUN`` falls (listed as a known issue)
 
 Multiplicity analyzer review
 ----------------------------
