@@ -396,20 +396,25 @@ def judge(folder, target, code, log, message=None):
         built = (runs / "obj" / "sim").exists()
     else:
         # Testbench lines and run-time errors appear only once the simulator has built the design
-        built = any(re.search(r"^(\[tb\]|PASS|FAIL|ERROR: )", path.read_text(errors="replace"), re.M)
-                    for path in runs.glob("*/run.log"))
+        built = any(re.match(r"(\[tb\]|PASS|FAIL|ERROR: )", line)
+                    for path in runs.glob("*/run.log") for line in open(path, errors="replace"))
     if not built:
         return "build error"
     if code == 0:
         return "survived"
-    text = Path(log).read_text(errors="replace")
-    if not re.search(rf"^FAIL {re.escape(name)} {simulator} seed", text, re.M):
+    # Read the log line by line, because a run that fails in every clock can write gigabytes.
+    # Format fields of the message stand for any value.
+    failed, fired = False, False
+    pattern = re.compile(re.sub(r"%0?[dbhx]", ".*?", re.escape(message or "")))
+    with open(log, errors="replace") as handle:
+        for line in handle:
+            failed = failed or line.startswith(f"FAIL {name} {simulator} seed")
+            fired = fired or (message is not None and pattern.search(line) is not None)
+    if not failed:
         return "error"
     if message is None:
         return "killed"
-    # Format fields of the message stand for any value
-    pattern = re.sub(r"%0?[dbhx]", ".*?", re.escape(message))
-    return "fired" if re.search(pattern, text) else "failed without the message"
+    return "fired" if fired else "failed without the message"
 
 
 def find_line(lines, number, old):
