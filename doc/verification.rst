@@ -9,7 +9,8 @@ and every register read. The Python checker then runs the same stimulus
 through its fixed-point model of the specification and compares the logs
 field by field. A run passes only when the testbench and the checker both
 pass. The units also have their own testbenches, bound checker modules and
-formal proofs, which this document does not cover.
+formal proofs. Of these, this document covers only the runs that show the
+checkers' assertions can fail.
 
 Running the tests
 -----------------
@@ -510,6 +511,209 @@ Not covered at the top level
 * The 64-bit wrap of ``now`` (R3 beyond the 48-bit wrap) and a stall of
   2\ :sup:`47` clocks (S3) cannot be reached in simulation, because a sync
   load clears bits 63:48.
+
+Bound checkers
+--------------
+
+Every unit with a handshake, a queue or an invariant has a checker module in
+``rtl/checkers/`` that is bound into it, so every test that compiles the
+checker list checks its assertions on the team simulator and on Verilator. No
+assertion is placed in a generate loop, because a concurrent assertion there
+was once seen not to fire in Verilator. A rule that holds for each channel is
+evaluated in an ``always_comb`` loop into one bit per channel, and a single
+concurrent assertion tests the whole vector. Its message prints the vector, so
+that the failing channels can be read from it (for example ``merger: queues
+0000000000010000 underflow``).
+
+To show that an assertion can fail at all, ``dv/checkers/firing.tsv`` holds
+deliberate test bugs: one-line faults in the RTL of the unit that the checker
+watches, one for each assertion that such a fault can break. ``make
+checker-firing`` applies every row to its own copy of the tree and runs the
+row's test on Verilator and on the team simulator. A run counts as fired only
+when it fails and its log holds that assertion's message, and the target fails
+unless every row fires on both simulators. The target builds over a hundred
+copies of the tree, so it is left out of ``make ci``. With three copies at a
+time (``FIRING_JOBS``) the whole table took 97 minutes on the shared machine,
+including two runs that were stopped at the 30-minute limit. Some faults make
+the team simulator print an error in every clock, and the two merger rows
+named below wrote over 10 GB of log each, so check the free space before you
+start it.
+
+Note that Verilator stops at the first failed assertion, while the team
+simulator reports every failure and runs on. Where a fault also breaks a
+stronger assertion in the same clock or an earlier one, only the team
+simulator can show the weaker one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 15 15 30
+
+   * - Checker
+     - Assertions
+     - Fired on Verilator
+     - Fired on the team simulator
+     - Tests
+   * - ``slk_baseline_checker``
+     - 6
+     - 6
+     - 6
+     - ``top_basic``
+   * - ``slk_conditioner_checker``
+     - 10
+     - 8
+     - 10
+     - ``top_basic``, ``top_overrange_stuck``, ``top_registers``
+   * - ``slk_counters_checker``
+     - 6
+     - 6
+     - 6
+     - ``top_basic``, ``top_registers``, ``top_snapshot_clear``
+   * - ``slk_event_processor_checker``
+     - 17
+     - 16
+     - 16
+     - ``processor``
+   * - ``slk_integrator_checker``
+     - 14
+     - 13
+     - 14
+     - ``top_basic``, ``top_loss_burst``, ``top_same_clock``
+   * - ``slk_merger_checker``
+     - 24
+     - 17
+     - 18
+     - ``merger``
+   * - ``slk_pileup_checker``
+     - 6
+     - 5
+     - 6
+     - ``top_basic``, ``top_pileup_shapes``, ``top_polarity_live``
+   * - ``slk_ram_1r1w_checker``
+     - 1
+     - 0
+     - 1
+     - ``merger``
+   * - ``slk_registers_checker``
+     - 9
+     - 8
+     - 9
+     - ``top_registers``
+   * - ``slk_threshold_table_checker``
+     - 10
+     - 7
+     - 7
+     - ``processor``
+   * - ``slk_timebase_checker``
+     - 6
+     - 6
+     - 6
+     - ``processor``
+   * - ``slk_trigger_checker``
+     - 16
+     - 13
+     - 15
+     - ``trigger``
+   * - all
+     - 125
+     - 105
+     - 114
+     -
+
+The assertions below were not shown to fire on one simulator or on both.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 50
+
+   * - Assertion
+     - Not shown on
+     - Reason
+   * - ``conditioner: beat tick %0d follows %0d``
+     - Verilator
+     - The check of the beat tick against the clock count fails a clock
+       earlier, on the first beat, and it implies this one.
+   * - ``conditioner: activity tick %0d not aligned with beat tick %0d``
+     - Verilator
+     - The activity beat comes from the trigger, whose checker tests the same
+       tick in the same clock and fails first.
+   * - ``event processor: record with unknown fields``
+     - both
+     - Both simulators run the design in two states, so the unknown value
+       became a wrong known value, which the ratio check caught.
+   * - ``threshold table: unknown request, lookup or swap``
+     - both
+     - As above, the unknown lookup became a known one, and the testbench's
+       class check failed first.
+   * - ``threshold table: lookup with unknown address``
+     - both
+     - As above, the unknown bin became a wrong known bin, which the event
+       processor's bin check caught.
+   * - ``threshold table: host request with unknown write or address``
+     - both, not in the table
+     - The write bit and the address come from the host port, which no fault
+       of the table can make unknown, and the design runs in two states.
+   * - ``merger input: channel %0d out of range``, ``merger input: record age
+       %0d not below the release latency``, ``merger input: channel %0d time
+       stamps closer than %0d or out of order``
+     - both, not in the table
+     - These are guarantees of the merger's source, which no fault of the
+       merger can break. The channel field cannot exceed 15 at 16 channels,
+       and in the whole block the event processor's checker tests the same
+       time stamps first.
+   * - ``slk_integrator: %0d events held``
+     - Verilator
+     - More than eight held events need an accept into a full queue, and the
+       queue_full check fails a clock earlier.
+   * - ``merger: key %0d.%0d ch %0d sent after %0d.%0d ch %0d``
+     - Verilator
+     - The record sent out of order is also too young, and the age check in
+       the same clock fails first.
+   * - ``merger: record sent at age %0d``
+     - team simulator
+     - The message was printed in the first two seeds, but the run reached the
+       30-minute limit, which does not count.
+   * - ``merger: pick of channel %0d is not the smallest releasable head``
+     - Verilator
+     - The pick of an empty queue also pops it, and the underflow check in the
+       same clock fails first.
+   * - ``merger: queues %b pointers disagree with their counts``, ``merger:
+       second beat pending with an empty output stage``
+     - team simulator
+     - The message was printed from the first failing clock on, but the run
+       wrote over 10 GB of log in seven minutes and was stopped by hand.
+   * - ``merger: queues %b overflow``
+     - Verilator
+     - A ninth record needs an accept into a full queue, whose check fails a
+       clock earlier.
+   * - ``merger: output stage overflow``
+     - Verilator
+     - A third record in the output stage needs a read into a full stage,
+       whose check fails a clock earlier.
+   * - ``pileup: sample tick %0d follows %0d``
+     - Verilator
+     - The detector's input comes from the conditioner, so no fault of the
+       detector can break it, and the conditioner's own tick check fails
+       first.
+   * - ``slk_ram_1r1w: read and write of address %0d in the same clock``
+     - Verilator
+     - The fault sends a wrong record before a read and a write of one address
+       meet, and the merger's age check fails first.
+   * - ``registers: pready outside an access phase``
+     - Verilator
+     - The testbench's APB monitor tests the same rule and fails first.
+   * - ``trigger: activity valid %0d, beat valid %0d``
+     - Verilator
+     - The activity tick check fails in the same clock first.
+   * - ``trigger: decision at %0d with a trigger still in flight``
+     - Verilator
+     - Decisions are at least 17 clocks apart and delivery takes at most 16,
+       so a trigger still in flight at the next decision has already failed
+       the delivery check.
+   * - ``trigger: no input beat to time the decision against``
+     - both
+     - The unit test never pauses the input stream while samples are in the
+       trigger's front stages, so no one-line fault of the trigger makes a
+       decision without an input beat. The check guards the input side.
 
 Cover points
 ------------
