@@ -9,8 +9,10 @@ and every register read. The Python checker then runs the same stimulus
 through its fixed-point model of the specification and compares the logs
 field by field. A run passes only when the testbench and the checker both
 pass. The units also have their own testbenches, bound checker modules and
-formal proofs. Of these, this document covers only the runs that show the
-checkers' assertions can fail.
+formal proofs. The merger's proofs are described beside them in
+``dv/formal/merger``. The multiplicity analyzer is verified the same way, by
+its own testbench and model, in the last part of this document, which also
+covers its proofs.
 
 Running the tests
 -----------------
