@@ -7,18 +7,38 @@ AXI4-Stream port, with a time stamp in 1/64 of a sample, short, tail and total
 integrals, the tail-to-total ratio, an energy-dependent class and quality
 flags. Control is APB4, and a sync input loads the time base.
 
+Beside it, with its own top level and usable alone, the repository holds a
+neutron multiplicity analyzer. It takes a record stream in the
+discriminator's format and builds the R+A and A multiplicity histograms of a
+shift-register coincidence gate pair and a Rossi-alpha histogram.
+
+This is release 1.0 of the discriminator. It has every feature of its
+specification, and the known issues below list no data corruption or hang.
+The multiplicity analyzer is complete in RTL and tests and is laid out whole.
+
 ```
  adc lane c ──► conditioner ──┬──► trigger ─────────┐
  (x16)          baseline,     ├──► pile-up ─────────┤ onsets, marks
                 noise, stuck  └──► integrator ◄─────┘ prefix delay line, 2 x 256x32 SRAM
-                                        │ closed events
-        16 channels ──► event processor: round robin ─► ratio ─► bin ─► class (2 banks, 4 x 256x32)
+                  16-bit tick           │ closed events with tick and fraction
+        16 channels ──► event processor: round robin ─► time stamp ─► ratio ─► bin ─► class
                                         │ records
                       merger: 16 queues in 4 x 128x64 SRAM, time order ──► AXI4-Stream, 2 beats
- time base (64-bit now, sync) ──► all        registers (APB4, config, tables, counters) ◄──► all
+ time base (64-bit now, sync) ──► processor, merger   registers (APB4, config, tables, counters)
+
+ AXI4-Stream records ──► analyzer input: frame, select, order, break, anchor, WARM
+                              │ 37-bit time, counted and break bits
+                 history: 2048 x 39 SRAM, one write and six prefetching readers
+                   │ Rossi trigger reader        │ gate trigger reader and four taps
+           Rossi: 32 events in flops        gates: R+A and A multiplicities
+                   │ one bin per clock           │ one result per trigger
+           histogram 512 x 32               histograms 2 x 256 x 32 (1R1W register files)
+                   └──────────── registers (APB4, commands, counters, irq) ◄──► host
 ```
 
 ## Features
+
+Discriminator:
 
 - Input conditioner per channel: polarity, over-range and missing samples,
   stuck-bit monitor, a baseline and noise estimate that follow only quiet
@@ -34,52 +54,86 @@ flags. Control is APB4, and a sync input loads the time base.
   successive events overlap with no dead time. Sums saturate and never wrap.
 - Ratio by a normalized reciprocal table and a multiply, a log-spaced energy
   bin, and a double-buffered threshold table per channel and bin.
+- Channels carry a 16-bit sample tick, and the event processor rebuilds the
+  64-bit time stamp once for all of them.
 - Time-ordered output across all channels, with every dropped record counted
   per channel.
+- A channel that is switched off holds still (no triggers, marks, RAM
+  enables or counter strobes) and restarts as after reset when it is
+  switched on.
 - Shadowed configuration applied only while a channel is idle, live and dead
   time, per-class rate counters, and a snapshot-and-clear that loses no count.
 
-The specification of everything seen at the ports and registers is in
-[doc/interface.rst](doc/interface.rst). The register header for software is
-[sw/slk_regs.h](sw/slk_regs.h).
+Multiplicity analyzer:
+
+- AXI4-Stream sink that never stalls its source, with a broadcast connection
+  for use beside a readout on the discriminator's output.
+- Record framing with both framing errors and resynchronization, selection by
+  channel, class and flag masks, full 70-bit order check, after-loss
+  detection on every record of a masked-in channel.
+- A 2048-event delay line in one SRAM macro, read by six prefetching readers.
+- Coincidence gates as four taps of the delay line, with predelay, gate and
+  long delay in samples, multiplicities capped at bin 255 and 64-bit sums.
+- Rossi-alpha histogram of 512 bins of 1/64 to 1 sample, from a window of the
+  32 latest events.
+- Histograms with one increment per clock, 32-bit bins that saturate, host
+  reads with a fixed wait under full traffic, and a clear sweep.
+- Warm-up by an anchor and a full-width look-back test, measurement cycles
+  with a preset, drain and done, 13 counters with atomic 64-bit reads, sticky
+  status and an interrupt.
+
+The specifications of everything seen at the ports and registers are
+[doc/interface.rst](doc/interface.rst) for the discriminator and
+[doc/analyzer_interface.rst](doc/analyzer_interface.rst) for the analyzer.
+The register headers for software are [sw/slk_regs.h](sw/slk_regs.h) and
+[sw/slk_analyzer_regs.h](sw/slk_analyzer_regs.h).
 
 ## Layout
 
 | Folder | Contents |
 | --- | --- |
-| `rtl/` | the design, its file lists and the bound checker modules |
-| `dv/` | testbenches, the Python model and stimulus generator, formal proofs |
-| `doc/` | specification, design review, verification plan |
+| `rtl/` | the design, its file lists (`slk_top.f`, `slk_analyzer_top.f`) and the bound checker modules |
+| `dv/` | testbenches, the Python model and stimulus generator, formal proofs, mutants |
+| `doc/` | specifications, design, design review, verification plan |
 | `syn/` | timing constraints and layout settings |
-| `sw/` | register header |
+| `sw/` | register headers |
 | `scripts/` | generators of the constant tables and helper scripts |
 | `tools/` | everything that names the team's own tools, see [tools/README.rst](tools/README.rst) |
 
 ## Building and testing
 
 The test command is `make ci`. The CI script `.ci/run` installs NumPy and
-SciPy in `build/venv` and then calls it. `make ci` runs these targets in turn:
+SciPy in `build/venv` and then calls it. `make ci` runs these targets in turn,
+each on both blocks:
 
 | Target | What it does |
 | --- | --- |
-| `lint` | Verilator `-Wall` and slang on the whole design with its checkers |
-| `test` | unit tests and directed top-level tests on fixed seeds, each record compared with the Python model; CI adds the Icarus run of the `registers` case |
+| `lint` | Verilator `-Wall` and slang on each top with its checkers |
+| `test` | unit tests, directed top-level cases and the system test on fixed seeds, each compared with the Python model; CI adds the Icarus run of the discriminator's `registers` case |
 | `measure` | the long top-level cases, printing each target figure against its requirement |
-| `elab` | the synthesis tool reads the whole design and refuses latches, loops, undriven and multiply driven nets |
+| `elab` | the synthesis tool reads each top and refuses latches, loops, undriven and multiply driven nets |
 | `coverage` | line, branch and cover-point coverage in Verilator, with a 90 % floor |
-| `formal` | SymbiYosys proofs of the merger's order and conservation |
+| `formal` | SymbiYosys proofs of the merger and of the analyzer's history, engines and histograms |
 | `mutants` | the deliberate faults of `dv/mutants/mutants.tsv`, each in a copy of the tree |
 
-`make synth` and `make pnr` run outside CI. The test plan is in
-[doc/verification.rst](doc/verification.rst), the design in
-[doc/design.rst](doc/design.rst) and the review of the plan in
+`make ci` took 34 minutes of wall time (113 minutes of processor time) on an
+8-core machine in its latest run.
+
+These run outside CI: `make synth` and `make pnr` (synthesis, layout,
+equivalence and gate-level runs), `make test-icarus` (every directed case of
+the discriminator on Icarus), `make test-analyzer-icarus` (every analyzer case
+on Icarus) and `make checker-firing` (a deliberate fault for each checker
+assertion). The test plan is in [doc/verification.rst](doc/verification.rst),
+the design in [doc/design.rst](doc/design.rst) and the review of the plans in
 [doc/design_review.rst](doc/design_review.rst). Which tool runs each step is
 listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
 Each figure names the make target that measured it. The targets are the
-requirements' figures.
+requirements' figures, and for the analyzer those of its plan.
+
+Discriminator:
 
 | Figure | Result | Target | Make target |
 | --- | --- | --- | --- |
@@ -92,69 +146,141 @@ requirements' figures.
 | Single pulses falsely flagged, 4 LSB rms noise | 0.000 % of 1,063 | at most 0.5 % | `make measure` (pileup_single) |
 | Time-stamp rms error, 500 LSB and more, table loaded | 20.7 ps over 964 pulses | at most 120 ps | `make measure` (timing) |
 | Time-stamp rms error, identity table (for reference) | 137.8 ps | | `make measure` (timing) |
-| Line and branch coverage of the RTL | 100.0 % lines, 99.5 % branches | 90 % | `make coverage` |
 | Merger sustained rate, TREADY high, all queues full | 3.0 clocks per record | 4 | `make test T=merger` |
 
-Synthesis of the full block (`make synth`, ASAP7 RVT, slow corner, 2.0 ns):
-401,818 cells, 105,904 of them registers, 74,162 um2 of cells, 36
-`fakeram7_256x32` and 4 `fakeregfile_128x64` macros. The synthesis tool's
-estimate after repair meets the clock with 13 ps to spare. Its report on ideal
-clocks before buffering and sizing still shows four paths short by up to
-147 ps (see known issues).
+Multiplicity analyzer:
 
-Layout (`make pnr`) is done unit by unit from one settings file and one SDC,
-because the full block is far past 40,000 cells. The register block is laid
-out at 8 channels. After routing, at the slow (WC) and fast (BC) corners:
+| Figure | Result | Target | Make target |
+| --- | --- | --- | --- |
+| Histograms and counters against the model | 0 mismatches in every case | bit-exact | `make test`, `make measure` |
+| History drops at 16 Mcps Poisson, P+G = 8190, D = 32767, `ROSSI_SHIFT` = 6 | 0 drops over 101,711 events | 0 | `make measure-analyzer_rate` |
+| History drops in a 512-record burst at one record per two clocks on top | 0 | 0 | `make measure-analyzer_rate` |
+| Conservation: selected = stored + dropped + order errors, histogram sums | holds in every measurement run (history full: 4,100 = 3,147 + 953 + 0) | exact | `make measure` |
+| Uncorrelated source: R+A minus A doubles | 153, 0.64 standard deviations from 0 | within 3 | `make measure-analyzer_physics_uncorrelated` |
+| Correlated source: doubles against the generator's correlated pairs | 32,836 against 32,746, 0.07 standard deviations | within 3 | `make measure-analyzer_physics_correlated` |
+| Correlated source: Rossi die-away from a fit | 19.62 ns against 20.00 ns, -1.9 % | within 5 % | `make measure-analyzer_physics_correlated` |
+| Histogram read wait under 16 Mcps traffic | 4 wait states on all 1,024 reads | the specification's 4 | `make measure-analyzer_m4_histogram_reads` |
+| History sustained rate, every reader ready | 7.00 clocks per event | 7 | `make test T=analyzer_history` |
+
+Verification figures:
+
+| Figure | Result | Make target |
+| --- | --- | --- |
+| Line and branch coverage of the whole RTL | 99.9 % lines, 99.6 % branches, every cover point of the test plan hit | `make coverage` |
+| Line and branch coverage of the analyzer's RTL | 99.7 % lines, 99.6 % branches | `make coverage T='analyzer_%'` |
+| Mutants | 60 rows: 57 killed, 3 waived as equivalent with written reasons (m004, m034 in the discriminator, m060 in the analyzer) | `make mutants` |
+| Analyzer proofs at a small size | 4 properties proved by induction, 10 covers reached | `make formal` |
+| Checker assertions of the discriminator shown to fire by a deliberate fault | 105 of 125 on Verilator, 114 of 125 on the team simulator (121 faults) | `make checker-firing` |
+| Directed cases of the discriminator on Icarus, through the netlist | 20 of 23 passed with the model check; `disabled_channel`, `overrange_stuck` and `stall` had not finished | `make test-icarus` |
+| Analyzer cases on Icarus, through its netlist | 21 of 23 passed with the model check; `rate` and `physics_correlated` had not finished | `make test-analyzer-icarus` |
+
+## Synthesis and layout
+
+Synthesis of the discriminator (`make synth`, ASAP7 RVT, slow corner,
+2.0 ns), before and after the channels were narrowed to a 16-bit tick and
+switched-off channels were made to hold still:
+
+| Build | Cells | Registers | Area | Estimate after repair | Worst ideal-clock path before repair |
+| --- | --- | --- | --- | --- | --- |
+| before | 401,818 | 105,904 | 74,162 um2 | +13 ps | -147 ps |
+| release 1.0 | 377,784 | 95,433 | 69,369 um2 | +13 ps | -120 ps |
+
+Both have 36 `fakeram7_256x32` and 4 `fakeregfile_128x64` macros.
+
+The analyzer (`make synth`): 22,044 cells, 5,091 of them registers,
+7,613 um2, one `fakeram7_2048x39` and four `fakeregfile_128x64` macros. It
+meets the clock by the estimate after repair (0 ps to spare) and by 85 ps on
+ideal clocks before repair.
+
+Layout (`make pnr`) takes the discriminator unit by unit from one settings
+file and one SDC, because the full block is far past 40,000 cells, and the
+register block at 8 channels. The analyzer is laid out whole with its five
+macros. After routing, at the slow (WC) and fast (BC) corners:
 
 | Unit | Cells | Macros | WC setup | WC hold | BC setup | BC hold | DRC | Equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `slk_channel` | 22,459 | 2 | 231.5 ps | 46.5 ps | 754.7 ps | 6.0 ps | 0 | proved |
-| `slk_event_processor` | 10,885 | 4 | 308.6 ps | 52.4 ps | 562.0 ps | 23.2 ps | 0 | proved |
+| `slk_channel` | 19,547 | 2 | 229.1 ps | 46.7 ps | 753.2 ps | 4.8 ps | 0 | proved |
+| `slk_event_processor` | 9,740 | 4 | 250.8 ps | 48.3 ps | 550.4 ps | 22.0 ps | 0 | proved |
 | `slk_merger` | 26,285 | 4 | 49.6 ps | 53.4 ps | 647.5 ps | 20.3 ps | 0 | proved |
 | `slk_timebase` | 666 | 0 | 194.4 ps | 34.6 ps | 813.8 ps | 30.0 ps | 0 | proved |
 | `slk_registers` (8 channels) | 47,090 | 0 | 47.1 ps | 62.8 ps | 480.4 ps | 26.8 ps | 0 | proved |
+| `slk_analyzer_top` (whole) | 24,449 | 5 | 418.9 ps | 47.3 ps | 629.5 ps | 17.6 ps | 0 | proved |
 
-The synthesized netlist of the whole block, started from unknown values,
-leaves reset with every control output known, and it passes the `apply_edge`
-top-level test (`make pnr`).
+The synthesized netlists of both tops, started from unknown values, leave
+reset with every control output known. The discriminator's netlist passes
+the `apply_edge` case and the analyzer's the `gate_edges` case (`make pnr`).
 
 ## Known issues
 
-- Icarus cannot read interface ports, which the design uses between units.
-  Icarus therefore runs only the top-level `registers` case, on a Verilog
-  netlist that Yosys writes from the RTL
-  (`make test-top_registers_netlist-icarus`, about five minutes). `make ci`
-  runs it beside `make test`. The other directed cases run on the team
-  simulator and Verilator only.
-- Synthesis meets the clock only by the synthesis tool's estimate after
-  repair (13 ps to spare). Its report on ideal clocks before buffering and
-  sizing shows four paths short after two rounds of pipelining: the ratio
-  multiply (147 ps), the CFD product behind the applied select (131 ps), the
-  gate-sum product (118 ps) and the merger's minimum tree (56 ps). The unit
-  layouts meet setup and hold at both corners.
-- The full block is laid out only unit by unit, and the register block at
-  8 channels (40,122 cells, just above the 40,000-cell limit for a whole
-  unit). The merger's four RAM macros are placed by a script, because the
-  macro placer's own choice did not route.
+- Synthesis of the discriminator meets the clock only by the synthesis
+  tool's estimate after repair (13 ps to spare). Its report on ideal clocks
+  before buffering and sizing shows five paths short: the CFD product behind
+  the applied select (120 ps), the gate-sum product (109 ps), the ratio
+  multiply (80 ps), the merger's minimum tree (70 ps) and, new with the
+  switch-off gating, the integrator's prefix-sum enable (0.2 ps). The first
+  four were listed after two rounds of pipelining, and no timing exception was
+  added. Every unit's routed layout meets setup and hold at both corners.
+- The full discriminator is laid out only unit by unit, and the register
+  block at 8 channels (40,122 cells, just above the 40,000-cell limit for a
+  whole unit). The macros of the merger and of the analyzer are placed by a
+  script, because the macro placer's own choice did not route.
+- Icarus cannot read interface ports, so the Icarus runs go through a
+  netlist that Yosys writes from the RTL, without the bound checkers. Icarus
+  simulates it at 50 to 60 clocks a second.
+  A directed case of the discriminator takes from minutes to over an hour
+  there, and three of them had not finished their Icarus run when these
+  figures were taken (see the verification figures above).
 - The unbounded proof of the merger's order and conservation runs at four
-  channels with queues of four records and a 6-bit time base. The proof of
-  per-channel order and `AFTER_LOSS` is bounded at 16 clocks.
+  channels with queues of four records and a 6-bit time base, and the proof of
+  per-channel order and `AFTER_LOSS` is bounded at 16 clocks. The analyzer's
+  proofs run with a history of 4 entries and 8 histogram bins of 4 bits. They
+  show that nothing is lost or duplicated, not that every event is eventually
+  taken, and they leave out the input unit, the registers and the clear sweep.
 - A 60 LSB pulse 9 samples ahead of a 600 LSB pulse is left unflagged in one
   case in four. The model does the same, so this is a limit of the pile-up
   rule, not an RTL fault. At 12 and 15 samples every case is flagged.
-- The checker compares some timing-dependent outcomes by invariants or within
-  a window of clocks, not exactly: an `APPLY` copy that waits behind held
-  events, the clock of a loss to a full event queue, and the side of a `SWAP`
-  on which an event falls.
-- A disabled channel keeps running its pile-up detector with a noise
-  estimate of 0 and makes marks, which reach no record.
-- Two mutants (m004, m034) are waived as equivalent by reasoning written in
-  `dv/mutants/waivers.tsv`, not by an equivalence tool.
-- Verilator did not fire a concurrent assertion placed inside a generate loop
-  in a bound checker. The event processor's checker was rewritten without
-  such loops. Other checkers were not reviewed for the same blind spot.
+- A warm-up seed takes the first evaluated sample, pulse or not. A pulse
+  there leaves the baseline off until the excursion re-seed (32,768 clocks at
+  the default excursion time). This holds after a reset and after a channel
+  is switched on.
+- After a channel is switched on its noise estimate restarts from 0, so the
+  first events after the warm-up can carry `PILEUP` from marks made against a
+  small hysteresis.
+- No test reaches a sync edge in the clock in which `RUN` falls. The block
+  reports busy for one clock after `RUN` falls so that such a load cannot
+  happen with a sample in flight, and this rests on reasoning.
+- The discriminator's checker compares some timing-dependent outcomes by
+  invariants or within a window of clocks: an `APPLY` copy that waits behind
+  held events, the clock of a loss to a full event queue, and the side of a
+  `SWAP` on which an event falls. The analyzer's checker does the same for
+  the length of draining, for live histogram reads, for the clock in which
+  `RUN_CLOCKS` and `LOST` follow their events (0 to 24 clocks), and for which
+  events a full history drops (checked by conservation only).
+- No analyzer case reaches a saturated bin or a nonzero high word of a
+  counter at the top level: a bin needs 2^32 increments. Saturation is shown
+  on narrow bins in the histogram's unit test, and the counter carry in the
+  counter bank's unit test.
+- Three mutants (m004, m034, m060) are waived as equivalent by reasoning
+  written in `dv/mutants/waivers.tsv`, not by an equivalence tool. Mutant m039
+  is killed only by the counter bank's unit test, because the register block
+  never selects a counter index past the last one.
+- `make checker-firing` fails: of the discriminator's 125 checker
+  assertions, 20 were not shown to fire on Verilator and 11 not on the team
+  simulator. Four `$isunknown` assertions cannot fire in two-state runs, the
+  merger's input checks guard its source and no merger fault breaks them, and
+  on Verilator a stronger check often fires first, because Verilator stops at
+  the first failed assertion. Each one is listed with its reason in the
+  section on bound checkers of the verification plan. The analyzer's checkers
+  were written without generate loops, and their assertions were shown to
+  fire only by the planted faults of their designers and of the proofs, not
+  by a table of their own.
+- The scripts in `scripts/` grew from 911 to 989 lines. The mutant script
+  gained the run of the checker-firing table by assertion message and the
+  log trimming that keeps a planted fault's copy from filling the disk, where
+  the aim was to keep the scripts at their size.
 - Verilator gives no expression coverage and no line points on continuous
   assignments, so the coverage figure does not cover them.
-- The equivalence checker finds unknown values in the reference of three
+- The equivalence checker finds unknown values in the reference of four
   units (a constant in the channel and the merger, an out-of-range index in
-  the registers). The proofs pass with those values left free.
+  the registers, and both in the analyzer). The proofs pass with those values
+  left free.
