@@ -103,7 +103,7 @@ Icarus image of this netlist and the testbench serves every case.
 A netlist that keeps the units and their interfaces as module ports can be
 written the same way (``--best-effort-hierarchy``), but it simulated no
 faster: the register case took 99 seconds against 85 for the flat netlist,
-both about 55 clocks a second. So the flat netlist stays.
+50 to 60 clocks a second for both. So the flat netlist stays.
 
 Files
 ~~~~~
@@ -441,9 +441,11 @@ of ``make test`` for this reason, the 57 runs took 6 minutes of wall time and
 17 minutes of processor time. The Verilator builds and the model checks use
 more than two threads, so on a machine with only two cores expect more.
 
-The Icarus run is left out of ``make test`` because Icarus needs several
-minutes to compile the flat netlist and about as long again to simulate the
-5,000 clocks of the register case.
+The Icarus runs are left out of ``make test`` because Icarus simulates the
+netlist at 50 to 60 clocks a second: a case takes from 2 minutes (the 5,000
+clocks of the register case) to about an hour. In the latest runs of
+``make test-icarus``, made in three parts on a shared machine, all 23
+directed cases passed with the model check.
 
 Checks against the truth
 ~~~~~~~~~~~~~~~~~~~~~~~~

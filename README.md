@@ -171,8 +171,8 @@ Verification figures:
 | Mutants | 60 rows: 57 killed, 3 waived as equivalent with written reasons (m004, m034 in the discriminator, m060 in the analyzer) | `make mutants` |
 | Analyzer proofs at a small size | 4 properties proved by induction, 10 covers reached | `make formal` |
 | Checker assertions of the discriminator shown to fire by a deliberate fault | 105 of 125 on Verilator, 114 of 125 on the team simulator (121 faults) | `make checker-firing` |
-| Directed cases of the discriminator on Icarus, through the netlist | 20 of 23 passed with the model check; `disabled_channel`, `overrange_stuck` and `stall` had not finished | `make test-icarus` |
-| Analyzer cases on Icarus, through its netlist | 21 of 23 passed with the model check; `rate` and `physics_correlated` had not finished | `make test-analyzer-icarus` |
+| Directed cases of the discriminator on Icarus, through the netlist | 23 of 23 passed with the model check (the cases were run in three parts, not in one call of the target) | `make test-icarus` |
+| Analyzer cases on Icarus, through its netlist | 23 of 23 passed with the model check | `make test-analyzer-icarus` |
 
 ## Synthesis and layout
 
@@ -227,9 +227,9 @@ the `apply_edge` case and the analyzer's the `gate_edges` case (`make pnr`).
 - Icarus cannot read interface ports, so the Icarus runs go through a
   netlist that Yosys writes from the RTL, without the bound checkers. Icarus
   simulates it at 50 to 60 clocks a second.
-  A directed case of the discriminator takes from minutes to over an hour
-  there, and three of them had not finished their Icarus run when these
-  figures were taken (see the verification figures above).
+  A directed case of the discriminator takes from 2 minutes to about an hour
+  there, so these runs stay outside `make ci`, which runs only the
+  `registers` case on Icarus.
 - The unbounded proof of the merger's order and conservation runs at four
   channels with queues of four records and a 6-bit time base, and the proof of
   per-channel order and `AFTER_LOSS` is bounded at 16 clocks. The analyzer's
