@@ -1185,7 +1185,7 @@ the slang front end, with the RAM macros as black boxes and their Icarus
 models read as usual. Icarus has no concurrent assertions, so these runs have
 neither the monitors nor the bound checkers. The target is not part of
 ``make ci``, because the measurement cases are long on Icarus (about 25
-minutes for ``rate``). In the latest runs all 21 cases passed with the model
+minutes for ``rate``). In the latest run all 23 cases passed with the model
 check.
 
 Cover points
