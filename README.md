@@ -226,10 +226,9 @@ the `apply_edge` case and the analyzer's the `gate_edges` case (`make pnr`).
   script, because the macro placer's own choice did not route.
 - Icarus cannot read interface ports, so the Icarus runs go through a
   netlist that Yosys writes from the RTL, without the bound checkers. Icarus
-  simulates it at 50 to 60 clocks a second.
-  A directed case of the discriminator takes from 2 minutes to about an hour
-  there, so these runs stay outside `make ci`, which runs only the
-  `registers` case on Icarus.
+  simulates it at 50 to 60 clocks a second, so a directed case of the
+  discriminator takes from 2 minutes to about an hour there. These runs stay
+  outside `make ci`, which runs only the `registers` case on Icarus.
 - The unbounded proof of the merger's order and conservation runs at four
   channels with queues of four records and a 6-bit time base, and the proof of
   per-channel order and `AFTER_LOSS` is bounded at 16 clocks. The analyzer's
@@ -271,9 +270,10 @@ the `apply_edge` case and the analyzer's the `gate_edges` case (`make pnr`).
   on Verilator a stronger check often fires first, because Verilator stops at
   the first failed assertion. Each one is listed with its reason in the
   section on bound checkers of the verification plan. The analyzer's checkers
-  were written without generate loops, and their assertions were shown to
-  fire only by the planted faults of their designers and of the proofs, not
-  by a table of their own.
+  were written without generate loops. Their firing was seen only in
+  throwaway copies with planted faults, which are not recorded, in the six
+  planted faults of the analyzer's proofs (`make formal-analyzer-planted`) and
+  in the analyzer's mutants, not in a table of their own.
 - The scripts in `scripts/` grew from 911 to 989 lines. The mutant script
   gained the run of the checker-firing table by assertion message and the
   log trimming that keeps a planted fault's copy from filling the disk, where
