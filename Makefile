@@ -12,6 +12,8 @@ CHECK_LIST := rtl/slk_checkers.f
 LINT_WAIVERS := rtl/slk_lint.vlt
 ANALYZER_LIST := rtl/slk_analyzer_top.f
 ANALYZER_CHECK_LIST := rtl/slk_analyzer_checkers.f
+GAIN_LIST := rtl/slk_gain_top.f
+GAIN_CHECK_LIST := rtl/slk_gain_checkers.f
 SIMULATORS := team verilator icarus
 
 include tools/tools.mk
@@ -28,6 +30,8 @@ UNIT_TOPS := $(basename $(notdir $(filter-out %_pkg.sv %_if.sv,$(DESIGN_FILES)))
 DESIGN_TOPS := $(if $(filter rtl/slk_top.sv,$(DESIGN_FILES)),slk_top,$(UNIT_TOPS))
 ANALYZER_FILES := $(call list_sources,$(ANALYZER_LIST))
 ANALYZER_TOPS := $(if $(filter rtl/slk_analyzer_top.sv,$(ANALYZER_FILES)),slk_analyzer_top)
+GAIN_FILES := $(call list_sources,$(GAIN_LIST))
+GAIN_TOPS := $(if $(filter rtl/slk_gain_top.sv,$(GAIN_FILES)),slk_gain_top)
 
 VERILATOR_LINT := verilator --quiet --lint-only -Wall $(LINT_WAIVERS)
 VERILATOR_SIM := verilator --binary --timing --assert --timescale 1ns/1ps --x-initial unique --x-assign unique \
@@ -39,6 +43,7 @@ ICARUS := iverilog -g2012
 TESTS :=
 include $(sort $(wildcard dv/unit/*/unit.mk)) $(wildcard dv/tb/top.mk)
 include $(wildcard dv/analyzer/analyzer.mk)
+include $(wildcard dv/gain/gain.mk)
 
 T ?= $(TESTS)
 
@@ -61,6 +66,7 @@ lint:
 	@echo "lint: tops $(DESIGN_TOPS)"
 	@for file in $(wildcard rtl/*.sv); do \
 	  grep -qx "$$file" $(DESIGN_LIST) $(MODEL_LIST) $(CHECK_LIST) $(ANALYZER_LIST) $(ANALYZER_CHECK_LIST) \
+	    $(GAIN_LIST) $(GAIN_CHECK_LIST) \
 	    || echo "NOTE: $$file is in no file list"; \
 	done
 	@for top in $(DESIGN_TOPS); do \
@@ -75,6 +81,12 @@ lint:
 	  echo "lint: slang $$top"; \
 	  $(SLANG) -f $(MODEL_LIST) -f $(ANALYZER_LIST) -f $(ANALYZER_CHECK_LIST) --top $$top; \
 	done
+	@for top in $(GAIN_TOPS); do \
+	  echo "lint: verilator $$top"; \
+	  $(VERILATOR_LINT) -f $(GAIN_LIST) -f $(GAIN_CHECK_LIST) --top-module $$top; \
+	  echo "lint: slang $$top"; \
+	  $(SLANG) -f $(GAIN_LIST) -f $(GAIN_CHECK_LIST) --top $$top; \
+	done
 	@echo "PASS lint"
 
 # Elaborate the design for synthesis
@@ -86,6 +98,10 @@ elab:
 	@for top in $(ANALYZER_TOPS); do \
 	  echo "elab: $$top"; \
 	  $(call ELAB_CHECK,$$top,-f $(ANALYZER_LIST),$(MODEL_FILES)); \
+	done
+	@for top in $(GAIN_TOPS); do \
+	  echo "elab: $$top"; \
+	  $(call ELAB_CHECK,$$top,-f $(GAIN_LIST),); \
 	done
 	@echo "PASS elab"
 

@@ -14,3 +14,7 @@ lint_off -rule UNDRIVEN -file "*/slk_*_if.sv"
 // Likewise a unit linted as a top leaves its own outputs in the analyzer's
 // interfaces unread, and the signals that other units share unused
 lint_off -rule UNUSEDSIGNAL -file "*/slk_analyzer_*_if.sv"
+lint_off -rule UNUSEDPARAM -file "*/slk_gain_pkg.sv"
+
+// A gain unit linted alone leaves the signals that other units share unused
+lint_off -rule UNUSEDSIGNAL -file "*/slk_gain_*_if.sv"

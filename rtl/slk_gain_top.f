@@ -1,0 +1,13 @@
+rtl/slk_pkg.sv
+rtl/slk_gain_pkg.sv
+rtl/slk_gain_config_if.sv
+rtl/slk_gain_hit_if.sv
+rtl/slk_gain_update_if.sv
+rtl/slk_gain_count_if.sv
+rtl/slk_gain_status_if.sv
+rtl/slk_gain_input.sv
+rtl/slk_gain_tracker.sv
+rtl/slk_gain_loop.sv
+rtl/slk_gain_counters.sv
+rtl/slk_gain_registers.sv
+rtl/slk_gain_top.sv
