@@ -233,6 +233,8 @@ slk_top_PARAMS := NUM_CHANNELS=16
 slk_top_MACROS := fakeram7_256x32:36 fakeregfile_128x64:4
 slk_analyzer_top_LIST := $(ANALYZER_LIST)
 slk_analyzer_top_MACROS := fakeram7_2048x39:1 fakeregfile_128x64:4
+slk_gain_top_LIST := $(GAIN_LIST)
+slk_gain_top_MACROS :=
 
 # Each top leaves build/synth/TOP with its log, netlist, reports and summary
 synth_list = $(or $($(1)_LIST),$(DESIGN_LIST))
@@ -248,9 +250,9 @@ synth-$(1):
 .PHONY: synth-$(1)
 endef
 
-$(foreach top,$(DESIGN_TOPS) $(ANALYZER_TOPS),$(eval $(call synth_rules,$(top))))
+$(foreach top,$(DESIGN_TOPS) $(ANALYZER_TOPS) $(GAIN_TOPS),$(eval $(call synth_rules,$(top))))
 
-synth: $(addprefix synth-,$(DESIGN_TOPS) $(ANALYZER_TOPS))
+synth: $(addprefix synth-,$(DESIGN_TOPS) $(ANALYZER_TOPS) $(GAIN_TOPS))
 
 # Layout unit by unit, equivalence of the routed netlists and gate-level checks
 # Past 40,000 cells a unit is laid out at a reduced size: the register file
@@ -265,8 +267,9 @@ slk_event_processor_layout_MACROS := fakeram7_256x32:4
 slk_merger_layout_MACROS := fakeregfile_128x64:4
 slk_registers_layout_PARAMS := NUM_CHANNELS=8
 
-# The analyzer is laid out whole, from its own file list
+# The analyzer and the gain engine are laid out whole, from their own file lists
 slk_analyzer_top_SOURCES := $(MODEL_FILES) $(ANALYZER_FILES)
+slk_gain_top_SOURCES := $(GAIN_FILES)
 pnr_lists = $(or $($(1)_LIST),$(PNR_LISTS))
 pnr_sources = $(or $($(1)_SOURCES),$(PNR_SOURCES))
 
@@ -279,6 +282,10 @@ GATE_CASE_CLOCKS := 30000
 ANALYZER_GATE_NETLIST := $(BUILD)/synth/slk_analyzer_top/netlist.v
 ANALYZER_GATE_CASE := gate_edges
 ANALYZER_GATE_CASE_CLOCKS := 20000
+GAIN_CASES ?= $(BUILD)/gain/cases
+GAIN_GATE_NETLIST := $(BUILD)/synth/slk_gain_top/netlist.v
+GAIN_GATE_CASE := settle_edges
+GAIN_GATE_CASE_CLOCKS := 40000
 
 # Shell function that writes a step's status word and its time in seconds
 # mark STATUS START FILE
@@ -311,7 +318,7 @@ pnr-$(1):
 .PHONY: pnr-$(1)
 endef
 
-$(foreach unit,$(PNR_UNITS) $(ANALYZER_TOPS),$(eval $(call pnr_rules,$(unit))))
+$(foreach unit,$(PNR_UNITS) $(ANALYZER_TOPS) $(GAIN_TOPS),$(eval $(call pnr_rules,$(unit))))
 
 # Netlist of the whole block from make synth, renamed for the testbench wrapper
 $(GATE_DIR)/slk_top_netlist.v: $(GATE_NETLIST)
@@ -393,15 +400,58 @@ pnr-gate-analyzer-top: $(GATE_DIR)/slk_analyzer_top_netlist.v $(ANALYZER_CASES)/
 pnr-gate-analyzer: synth-slk_analyzer_top
 	@$(MAKE) --no-print-directory pnr-gate-analyzer-reset pnr-gate-analyzer-top
 
+# Netlist of the gain engine from make synth, renamed for its testbench wrapper
+$(GATE_DIR)/slk_gain_top_netlist.v: $(GAIN_GATE_NETLIST)
+	@mkdir -p $(@D)
+	@sed 's/^module slk_gain_top(/module slk_gain_top_netlist(/' $< > $@
+
+# Gain engine reset from unknown state
+pnr-gate-gain-reset: $(GAIN_GATE_NETLIST)
+	@$(STEP_MARK); dir=$(GATE_DIR)/gain_reset; rm -rf $$dir; mkdir -p $$dir $(GATE_DIR)/status; \
+	echo "pnr: gain engine gate-level reset from unknown state"; start=$$(date +%s); status=0; \
+	$(call SIM_TEAM_RUN,slk_gate_gain_reset_tb,$(GATE_SIM_OPTIONS) $(CELL_MODELS) \
+	  $(GAIN_GATE_NETLIST) dv/gate/slk_gate_gain_reset_tb.sv,1,,,$$dir/cache) > $$dir/run.log 2>&1 || status=$$?; \
+	grep -E '^(progress|PASS|FAIL|ERROR)' $$dir/run.log || true; \
+	grep -q '^PASS' $$dir/run.log && ! grep -Eq '^(FAIL|ERROR)' $$dir/run.log || status=1; \
+	mark $$status $$start $(GATE_DIR)/status/gain_reset
+
+# One short gain engine case on the netlist, with the port monitors and the model check
+pnr-gate-gain-top: $(GATE_DIR)/slk_gain_top_netlist.v $(GAIN_CASES)/$(GAIN_GATE_CASE)/cmds.txt
+	@$(STEP_MARK); run=gain_$(GAIN_GATE_CASE); dir=$(GATE_DIR)/$$run; rm -rf $$dir; \
+	mkdir -p $$dir $(GATE_DIR)/status; \
+	echo "pnr: gain engine gate-level case $(GAIN_GATE_CASE)"; start=$$(date +%s); status=0; \
+	$(call SIM_TEAM_RUN,slk_tb_gain_top,$(GATE_SIM_OPTIONS) $(CELL_MODELS) \
+	  $(GATE_DIR)/slk_gain_top_netlist.v dv/gain/slk_tb_gain_netlist.sv -f dv/gain/slk_tb_gain_top.f \
+	  -f dv/gain/slk_tb_gain_monitors.f,1, \
+	  +case=$(GAIN_CASES)/$(GAIN_GATE_CASE) +out=$$dir +max_clocks=$(GAIN_GATE_CASE_CLOCKS),,$(GATE_DIR)/gain_cache) \
+	  > $$dir/run.log 2>&1 || status=$$?; \
+	grep -E '^(PASS|FAIL|ERROR)' $$dir/run.log || true; \
+	for file in cmds.txt beats.txt case.json; do \
+	  if [ -e $(GAIN_CASES)/$(GAIN_GATE_CASE)/$$file ]; then ln -sf $(CURDIR)/$(GAIN_CASES)/$(GAIN_GATE_CASE)/$$file $$dir/; fi; \
+	done; \
+	if [ $$status -eq 0 ]; then \
+	  (cd dv/model && $(TOP_PYTHON) -m slk_model.gain.check $(CURDIR)/$$dir) > $$dir/check.log 2>&1 || status=$$?; \
+	  grep -v '^model:' $$dir/check.log | tail -20 || true; \
+	  grep -q '^PASS' $$dir/check.log && ! grep -Eq '^(FAIL|ERROR)' $$dir/check.log || status=1; \
+	fi; \
+	grep -q '^PASS' $$dir/run.log && ! grep -Eq '^(FAIL|ERROR)' $$dir/run.log || status=1; \
+	mark $$status $$start $(GATE_DIR)/status/$$run
+
+pnr-gate-gain: synth-slk_gain_top
+	@$(MAKE) --no-print-directory pnr-gate-gain-reset pnr-gate-gain-top
+
 # Everything of make pnr; it fails on any unmet check
-pnr: $(addprefix pnr-,$(PNR_UNITS) $(ANALYZER_TOPS)) pnr-gate $(if $(ANALYZER_TOPS),pnr-gate-analyzer)
+pnr: $(addprefix pnr-,$(PNR_UNITS) $(ANALYZER_TOPS) $(GAIN_TOPS)) pnr-gate $(if $(ANALYZER_TOPS),pnr-gate-analyzer) \
+	$(if $(GAIN_TOPS),pnr-gate-gain)
 	@mkdir -p $(BUILD)/pnr
-	@python3 scripts/pnr_summary.py --build $(BUILD) $(addprefix --unit ,$(PNR_UNITS) $(ANALYZER_TOPS)) \
+	@python3 scripts/pnr_summary.py --build $(BUILD) $(addprefix --unit ,$(PNR_UNITS) $(ANALYZER_TOPS) $(GAIN_TOPS)) \
 	  --gate-run reset --gate-run top_$(GATE_CASE) \
 	  $(if $(ANALYZER_TOPS),--gate-run analyzer_reset --gate-run analyzer_$(ANALYZER_GATE_CASE)) \
+	  $(if $(GAIN_TOPS),--gate-run gain_reset --gate-run gain_$(GAIN_GATE_CASE)) \
 	  --out $(BUILD)/pnr/summary.txt
 
-.PHONY: pnr pnr-gate pnr-gate-reset pnr-gate-top pnr-gate-analyzer pnr-gate-analyzer-reset pnr-gate-analyzer-top
+.PHONY: pnr pnr-gate pnr-gate-reset pnr-gate-top pnr-gate-analyzer pnr-gate-analyzer-reset pnr-gate-analyzer-top \
+	pnr-gate-gain pnr-gate-gain-reset pnr-gate-gain-top
 
 # Deliberate faults from dv/mutants/mutants.tsv, each run in its own copy of the tree
 MUTANT_JOBS ?= 2
