@@ -3,7 +3,9 @@
 module slk_analyzer_top
   import slk_pkg::BEAT_W;
   import slk_analyzer_pkg::*;
-(
+#(
+    parameter int unsigned BIN_WIDTH = BIN_VALUE_W
+) (
     input  logic              clk,
     input  logic              rst_n,
     input  logic              s_axis_tvalid,
@@ -24,6 +26,11 @@ module slk_analyzer_top
 );
 
   localparam int unsigned ROSSI_HISTOGRAM_BINS = ROSSI_BINS;
+
+  // Refuse a bin width the register window cannot carry
+  if (BIN_WIDTH < 2 || BIN_WIDTH > BIN_VALUE_W) begin : gen_bad_bin_width
+    $fatal(1, "slk_analyzer_top: BIN_WIDTH must be 2 to %0d", BIN_VALUE_W);
+  end
 
   // Unit connections
   slk_analyzer_control_if control ();
@@ -91,7 +98,8 @@ module slk_analyzer_top
 
   // Histograms
   slk_analyzer_histogram #(
-      .BINS(MULT_BINS)
+      .BINS(MULT_BINS),
+      .VALUE_WIDTH(BIN_WIDTH)
   ) u_hist_ra (
       .clk(clk),
       .rst_n(rst_n),
@@ -100,7 +108,8 @@ module slk_analyzer_top
   );
 
   slk_analyzer_histogram #(
-      .BINS(MULT_BINS)
+      .BINS(MULT_BINS),
+      .VALUE_WIDTH(BIN_WIDTH)
   ) u_hist_a (
       .clk(clk),
       .rst_n(rst_n),
@@ -109,7 +118,8 @@ module slk_analyzer_top
   );
 
   slk_analyzer_histogram #(
-      .BINS(ROSSI_HISTOGRAM_BINS)
+      .BINS(ROSSI_HISTOGRAM_BINS),
+      .VALUE_WIDTH(BIN_WIDTH)
   ) u_hist_rossi (
       .clk(clk),
       .rst_n(rst_n),
