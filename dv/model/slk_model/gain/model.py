@@ -144,6 +144,7 @@ class GainModel:
         self.records = 0
         self.frame_errors = 0
         self.discarded = 0
+        self.discard_clock = -1
         self.batched = 0
         self.batch_log2_changed = False
         self.accesses = []
@@ -294,12 +295,17 @@ class GainModel:
                 channel.locked = channel.timed_out = channel.guard = False
             else:
                 channel.tracking = False
-                self.discarded += channel.left + channel.right
-                channel.left = channel.right = 0
+                self.discard(clock, channel)
                 channel.ticks = 0
                 update = channel.update
                 if update is not None and update.clock < clock < update.clock + spec.L_UPDATE:
                     update.cancelled = True
+
+    def discard(self, clock, channel):
+        if channel.left or channel.right:
+            self.discarded += channel.left + channel.right
+            self.discard_clock = clock
+        channel.left = channel.right = 0
 
     # Records
     def frame(self, clock, last, data):
@@ -408,8 +414,7 @@ class GainModel:
             channel.ticks = (channel.ticks + 1) & spec.TICKS_MASK
             self.touch(index)
             if timeout and channel.ticks >= timeout:
-                self.discarded += channel.left + channel.right
-                channel.left = channel.right = 0
+                self.discard(clock, channel)
                 channel.run = channel.run_sign = 0
                 channel.locked = False
                 channel.timed_out = True
