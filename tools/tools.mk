@@ -5,7 +5,9 @@ ELAB_TOOL := gatesyn
 
 # Run one seed on the team simulator
 # $(1) top, $(2) sources, $(3) seed, $(4) plusargs, $(5) module with random two-state start, $(6) work folder
+# A run ends at the error of number ERROR_LIMIT, set in the Makefile.
 SIM_TEAM_RUN = $(TEAM_SIM) sim --timescale 1ns/1ps --cache $(6) $(2) --top $(1) --seed $(3) \
+	$(if $(ERROR_LIMIT),--stop-after-errors $(ERROR_LIMIT)) \
 	$(if $(5),--two-state=random:$(3) $(addprefix --two-state-module ,$(5))) +seed=$(3) $(4)
 
 # Macro define flag of the team simulator
