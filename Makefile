@@ -16,6 +16,9 @@ GAIN_LIST := rtl/slk_gain_top.f
 GAIN_CHECK_LIST := rtl/slk_gain_checkers.f
 SIMULATORS := team verilator icarus
 
+# Errors, failed assertions included, after which a simulator ends the run
+ERROR_LIMIT := 100
+
 include tools/tools.mk
 
 # Files named by a mix of .f lists and sources
@@ -129,10 +132,11 @@ define summarize
 	[ $$fail -eq 0 ] && [ $$pass -gt 0 ]
 endef
 
-# Judge one run from its exit code and log
+# Judge one run from its exit code and log. Verilator goes on past a failed assertion below
+# its error limit and exits 0, so its time-stamped error lines count as well.
 define judge
 	if [ $$status -eq 0 ] && grep -Eq '^PASS' $(1)/run.log \
-	    && ! grep -Eq '^(FAIL|ERROR|%Error|%Fatal|FATAL)' $(1)/run.log; then \
+	    && ! grep -Eq '^(\[[0-9]+\] )?(FAIL|ERROR|%Error|%Fatal|FATAL)' $(1)/run.log; then \
 	  echo PASS > $(1)/result; echo "PASS $(2)"; \
 	else \
 	  echo FAIL > $(1)/result; echo "FAIL $(2) (exit $$status, log $(1)/run.log)"; \
@@ -183,7 +187,8 @@ run-$(1)-team-$(2): $($(1)_PRE)
 run-$(1)-verilator-$(2): $(BUILD)/test/$(1)/verilator/obj/sim $($(1)_PRE)
 	@echo "run: $(1) verilator seed $(2)"
 	@dir=$(BUILD)/test/$(1)/verilator/$(2); rm -rf $$$$dir; mkdir -p $$$$dir; status=0; \
-	$(BUILD)/test/$(1)/verilator/obj/sim +verilator+rand+reset+2 +verilator+seed+$(2) +seed=$(2) $($(1)_ARGS) \
+	$(BUILD)/test/$(1)/verilator/obj/sim +verilator+rand+reset+2 +verilator+seed+$(2) \
+	  +verilator+error+limit+$(ERROR_LIMIT) +seed=$(2) $($(1)_ARGS) \
 	  2>&1 | tee $$$$dir/run.log || status=$$$$?; \
 	$$(call judge,$$$$dir,$(1) verilator seed $(2))
 

@@ -6,6 +6,7 @@ module slk_tb_analyzer_top;
   localparam logic [15:0] WINDOW_HIGH = 16'h2000;
   localparam int unsigned WINDOW_ACCESS_CLOCKS = 6;
   localparam int unsigned PROGRESS_CLOCKS = 100000;
+  localparam int unsigned ERROR_LIMIT = 100;
 
   // Clock, 2 ns
   logic                    clk;
@@ -67,6 +68,7 @@ module slk_tb_analyzer_top;
   logic                    stopping;
   longint unsigned         max_clocks;
   int unsigned             progress_clocks;
+  bit                      verdict_given = 1'b0;
 
   initial clk = 1'b0;
   always #1 clk = !clk;
@@ -198,6 +200,7 @@ module slk_tb_analyzer_top;
   // Close the logs and give the verdict
   task automatic finish_run(input string reason);
     int unreached;
+    verdict_given = 1'b1;
     u_apb_master.close_log();
     u_beat_logger.close_log();
     u_irq_logger.close_log();
@@ -232,6 +235,7 @@ module slk_tb_analyzer_top;
                logged_beats, read_count, write_count);
     end
     if (clock_total >= max_clocks) finish_run("cycle limit reached");
+    if (total_errors() >= ERROR_LIMIT) finish_run("error limit reached");
     if (sequencer_errors + beat_file_errors != 0) finish_run("bad input files");
 
     // Stop once every command has run and the source is empty
@@ -244,6 +248,12 @@ module slk_tb_analyzer_top;
   // Stop between edges, so the loggers have seen the last clock
   always @(negedge clk) begin
     if (stopping) finish_run("");
+  end
+
+  // Report a run that the simulator ended at its own error limit
+  final begin
+    if (!verdict_given)
+      $display("FAIL slk_tb_analyzer_top: ended by the simulator before the verdict");
   end
 
 endmodule

@@ -7,6 +7,7 @@ module slk_tb_top;
   localparam int unsigned NUM_CHANNELS = 16;
   localparam int unsigned DRAIN_CLOCKS = 2000;
   localparam int unsigned PROGRESS_CLOCKS = 10000;
+  localparam int unsigned ERROR_LIMIT = 100;
 
   // Clock, 2 ns
   logic                                  clk;
@@ -62,6 +63,7 @@ module slk_tb_top;
   longint unsigned                       max_clocks;
   int unsigned                           progress_clocks;
   int unsigned                           drain_clocks;
+  bit                                    verdict_given = 1'b0;
 
   initial clk = 1'b0;
   always #1 clk = !clk;
@@ -180,6 +182,7 @@ module slk_tb_top;
 
   // Close the logs and give the verdict
   task automatic finish_run(input string reason);
+    verdict_given = 1'b1;
     u_apb_master.close_log();
     u_axis_sink.close_log();
     $display("[tb] %0d clocks, %0d stimulus lines, %0d records, %0d reads, %0d writes",
@@ -207,11 +210,17 @@ module slk_tb_top;
                record_count, read_count);
     end
     if (clock_total >= max_clocks) finish_run("cycle limit reached");
+    if (total_errors() >= ERROR_LIMIT) finish_run("error limit reached");
     if (total_errors() != 0 && sequencer_errors + lane_errors != 0) finish_run("bad input files");
 
     // Drain after END until the output has been idle long enough
     drain_clocks <= !ended || m_axis_tvalid !== 1'b0 ? 0 : drain_clocks + 1;
     if (drain_clocks >= DRAIN_CLOCKS) finish_run("");
+  end
+
+  // Report a run that the simulator ended at its own error limit
+  final begin
+    if (!verdict_given) $display("FAIL slk_tb_top: ended by the simulator before the verdict");
   end
 
 endmodule

@@ -12,6 +12,7 @@ module slk_merger_tb;
   localparam int unsigned MODEL_DEPTH = 16;
   localparam int unsigned OUTPUT_SLACK = 2;
   localparam int unsigned DRAIN_LIMIT = 8000;
+  localparam int unsigned ERROR_LIMIT = 100;
 
   localparam int unsigned READY_HIGH = 0;
   localparam int unsigned READY_RANDOM = 1;
@@ -71,6 +72,7 @@ module slk_merger_tb;
 
   // Test state
   int errors;
+  bit verdict_given = 1'b0;
   logic [63:0] random_state;
   int ready_mode;
   int stall_left;
@@ -108,6 +110,11 @@ module slk_merger_tb;
   task automatic fail(input string message);
     errors++;
     $display("ERROR at clock %0d: %s", clock_count, message);
+    if (errors >= ERROR_LIMIT) begin
+      verdict_given = 1'b1;
+      $display("FAIL: merger, stopped after %0d errors", errors);
+      $fatal(1, "merger unit test failed");
+    end
   endtask
 
   // Draw from a xorshift generator
@@ -657,6 +664,7 @@ module slk_merger_tb;
     phase_done("rate");
 
     if (drops == 0) fail("no record was dropped");
+    verdict_given = 1'b1;
     if (errors == 0 && sends + drops == arrivals) begin
       $display("PASS: merger, %0d arrivals, %0d drops, %0d sent", arrivals, drops, sends);
       $finish;
@@ -665,6 +673,11 @@ module slk_merger_tb;
                drops, sends);
       $fatal(1, "merger unit test failed");
     end
+  end
+
+  // Report a run that the simulator ended at its own error limit
+  final begin
+    if (!verdict_given) $display("FAIL: merger, ended by the simulator before the verdict");
   end
 
 endmodule
