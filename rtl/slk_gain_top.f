@@ -6,6 +6,7 @@ rtl/slk_gain_update_if.sv
 rtl/slk_gain_count_if.sv
 rtl/slk_gain_status_if.sv
 rtl/slk_gain_input.sv
+rtl/slk_gain_tracker_channel.sv
 rtl/slk_gain_tracker.sv
 rtl/slk_gain_loop.sv
 rtl/slk_gain_counters.sv
