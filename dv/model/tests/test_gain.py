@@ -1,6 +1,7 @@
 """Self-tests of the gain engine model."""
 
 import os
+import random
 import tempfile
 import unittest
 
@@ -499,6 +500,51 @@ class Registers(unittest.TestCase):
         bench.model.advance(clock + 10)
         counters = bench.model.counters()
         self.assertEqual((counters["FRAME_ERRORS"], counters["RECORDS"]), (2, 1))
+
+
+class RandomTraffic(unittest.TestCase):
+    def test_invariants(self):
+        generator = random.Random(5)
+        bench = Bench()
+        bench.setup(channel=1, track=False, SETTLE=40, RUN_LIMIT=6, TIMEOUT=1, LOOP_GAIN=200, LOOP_SHIFT=2)
+        for channel in range(4):
+            bench.write(spec.channel_address(channel, spec.PEAK), PEAK)
+            bench.write(spec.channel_address(channel, spec.HALF_WIDTH), HALF)
+        clock = bench.clock + 2
+        addresses = [spec.CTRL, spec.STATUS, spec.TRACK] + list(spec.COUNTER_OFFSET.values()) + \
+            [spec.channel_address(channel, offset) for channel in range(4) for offset in range(0, 0x24, 4)]
+        while clock < 3 * spec.TICK_PERIOD:
+            if generator.random() < 0.98:
+                bench.record(clock, generator.choice([LEFT, RIGHT, RIGHT, PEAK + 500]), generator.randrange(4))
+                clock += generator.choice([2, 2, 4, 40])
+                continue
+            bench.clock = max(bench.clock, clock)
+            kind = generator.random()
+            if kind < 0.2:
+                acc = bench.write(spec.TRACK, generator.randrange(16))
+            elif kind < 0.25:
+                acc = bench.write(spec.CTRL, generator.choice([0, 1, 0xF01]))
+            elif kind < 0.35:
+                acc = bench.write(spec.channel_address(generator.randrange(4), spec.CODE), generator.randrange(0x10000))
+            elif kind < 0.4:
+                acc = bench.write(spec.STATUS, spec.STICKY)
+            else:
+                acc = bench.read(generator.choice(addresses))
+            clock = acc.ready + 2
+        bench.settle()
+        model = bench.model
+        totals = model.counters()
+        self.assertEqual(totals["SELECTED"], totals["SETTLE_SKIPS"] + totals["OUT_OF_WINDOW"] + totals["WINDOWED"])
+        self.assertEqual(totals["WINDOWED"], 16 * totals["BATCHES"] + model.discarded + model.under_way())
+        self.assertGreater(totals["UPDATES"], 10)
+        self.assertGreater(totals["SETTLE_SKIPS"], 10)
+        self.assertGreater(totals["TIMEOUTS"], 0)
+        for acc in bench.accesses:
+            self.assertIsNotNone(acc.expect_error)
+        for clock, mask, codes in model.strobes:
+            for channel in range(spec.CHANNELS):
+                self.assertEqual(model.code_at(channel, clock), codes[channel])
+            self.assertNotEqual(mask, 0)
 
 
 class CheckRoundTrip(unittest.TestCase):

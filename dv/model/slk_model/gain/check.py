@@ -164,6 +164,9 @@ class SegmentCheck:
         model = self.model
         totals = model.counters()
         self.rules("model totals", totals, model.under_way())
+        if totals["WINDOWED"] != model.batched + model.discarded + model.under_way():
+            self.mismatch(f"model totals: WINDOWED {totals['WINDOWED']} is not the {model.batched} records of "
+                          f"finished batches + {model.discarded} discarded + {model.under_way()} under way")
         quiet = max([beat[0] for beat in self.beats] + [access.ready for access in self.accesses if access.write]
                     + [0]) + spec.L_COUNT + 1
         values = {}
@@ -203,8 +206,8 @@ class SegmentCheck:
         if "RECORDS" in values and values["RECORDS"] < values["SELECTED"]:
             self.mismatch(f"{source}: RECORDS {values['RECORDS']} is below SELECTED {values['SELECTED']}")
         if model.batch_log2_changed:
-            self.report.info(f"segment {self.number}: BATCH_LOG2 changed, so WINDOWED was not checked against "
-                             f"BATCHES on the {source}")
+            self.report.info(f"segment {self.number}: BATCH_LOG2 changed after the first windowed record, so "
+                             f"WINDOWED was not checked against BATCHES on the {source}")
             return
         if under_way is None:
             under_way = model.under_way()

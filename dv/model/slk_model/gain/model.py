@@ -526,7 +526,7 @@ class GainModel:
 
     def set_global(self, item):
         name, value = item
-        if name == "BATCH_LOG2" and value != self.settings[name]:
+        if name == "BATCH_LOG2" and value != self.settings[name] and self.counts[spec.COUNTER_INDEX["WINDOWED"]]:
             self.batch_log2_changed = True
         self.settings[name] = value
 
