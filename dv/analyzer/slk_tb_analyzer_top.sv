@@ -73,7 +73,7 @@ module slk_tb_analyzer_top;
   initial clk = 1'b0;
   always #1 clk = !clk;
 
-  slk_analyzer_top u_dut (
+  slk_analyzer_top `ifdef SLK_TB_BIN_WIDTH #(.BIN_WIDTH(`SLK_TB_BIN_WIDTH)) `endif u_dut (
       .clk(clk),
       .rst_n(rst_n),
       .s_axis_tvalid(s_axis_tvalid),
