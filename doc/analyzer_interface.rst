@@ -319,9 +319,11 @@ number of hits to ``ROSSI_PAIRS`` and, when the window is truncated, one to
 Histograms
 ----------
 
-Each bin is 32 bits and saturates at 2\ :sup:`32` - 1. An increment that finds
-a bin saturated leaves it there and sets the sticky ``SATURATED`` status bit.
-A bin never wraps.
+Each bin is *W* bits wide and saturates at 2\ :sup:`W` - 1, where *W* is the
+parameter ``BIN_WIDTH`` of ``slk_analyzer_top``. *W* can be 2 to 32, and the
+delivered build has 32. Any other value stops elaboration with an error. An
+increment that finds a bin saturated leaves it there and sets the sticky
+``SATURATED`` status bit. A bin never wraps.
 
 You read bins through the histogram windows of the register map, one bin per
 word, at any time. A read during a measurement cycle returns a live value: it
@@ -597,7 +599,8 @@ Histogram windows
      - Rossi-alpha
      - 512, bin *k* at 0x1800 + 4 *k*
 
-The windows are read-only.
+A window word holds the bin in bits [*W*-1:0] and reads 0 above them. The
+windows are read-only.
 
 History and loss
 ----------------

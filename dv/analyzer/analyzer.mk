@@ -29,6 +29,12 @@ ANALYZER_DIRECTED := \
 	long_stretch:1,2:team,verilator:80000 \
 	release_after_loss:1,2:team,verilator:60000
 
+# Directed cases on a build with narrow histogram bins: case, seeds, simulators,
+# cycle limit, bin width. The coverage build and the netlist keep 32-bit bins, so
+# these cases run only here.
+ANALYZER_NARROW := \
+	saturation:1,2:team,verilator:20000:4
+
 # Measurement cases in make measure, on the team simulator: case, cycle limit.
 # The histogram reads and the full history of make test are measured as well.
 ANALYZER_MEASURED := \
@@ -66,8 +72,28 @@ analyzer_$(1)_netlist_PRE := $(ANALYZER_CASES)/$(1)/cmds.txt
 analyzer_$(1)_netlist_ARGS := +case=$(ANALYZER_CASES)/$(1) +out=$$$$$$$$dir +max_clocks=$(4)
 endef
 
+# Register one case on a narrow-bin build
+# $(1) case, $(2) seeds, $(3) simulators, $(4) cycle limit, $(5) bin width
+define analyzer_narrow_test
+TESTS += analyzer_$(1)
+ANALYZER_TESTS += analyzer_$(1)
+analyzer_$(1)_CASE := $(1)
+analyzer_$(1)_TOP := slk_tb_analyzer_top
+analyzer_$(1)_FILES := $(ANALYZER_LIST) dv/analyzer/slk_tb_analyzer_top.f
+analyzer_$(1)_CHECKS := $(ANALYZER_CHECK_LIST) dv/analyzer/slk_tb_analyzer_monitors.f
+analyzer_$(1)_CHECKERS := slk_model.analyzer.check
+analyzer_$(1)_SEEDS := $(2)
+analyzer_$(1)_SIMS := $(3)
+analyzer_$(1)_DUT := slk_analyzer_top
+analyzer_$(1)_DEFINES := SLK_TB_BIN_WIDTH=$(5)
+analyzer_$(1)_BIN_WIDTH := $(5)
+analyzer_$(1)_PRE := $(ANALYZER_CASES)/$(1)/cmds.txt
+analyzer_$(1)_ARGS := +case=$(ANALYZER_CASES)/$(1) +out=$$$$$$$$dir +max_clocks=$(4)
+endef
+
 $(foreach entry,$(ANALYZER_DIRECTED),$(eval $(call analyzer_test,$(call top_field,$(entry),1),$(call top_list,$(call top_field,$(entry),2)),$(call top_list,$(call top_field,$(entry),3)),$(call top_field,$(entry),4))))
 $(foreach entry,$(ANALYZER_MEASURED),$(eval $(call analyzer_test,$(call top_field,$(entry),1),1,,$(call top_field,$(entry),2))))
+$(foreach entry,$(ANALYZER_NARROW),$(eval $(call analyzer_narrow_test,$(call top_field,$(entry),1),$(call top_list,$(call top_field,$(entry),2)),$(call top_list,$(call top_field,$(entry),3)),$(call top_field,$(entry),4),$(call top_field,$(entry),5))))
 
 # Discriminator and analyzer joined by the broadcast connection. The two file
 # lists share packages, so they are passed as one list without repeats.
@@ -89,7 +115,8 @@ system_correlated_ARGS := +case=$(ANALYZER_CASES)/$(SYSTEM_CASE) +out=$$$$dir +m
 $(ANALYZER_CASES)/%/cmds.txt: $(ANALYZER_MODEL_FILES)
 	@echo "case: analyzer $*"
 	@rm -rf $(@D) && mkdir -p $(@D)
-	@cd dv/model && $(TOP_PYTHON) -m slk_model.analyzer.cases $* $(CURDIR)/$(@D) 2>&1 | tee $(CURDIR)/$(@D)/cases.log
+	@cd dv/model && $(TOP_PYTHON) -m slk_model.analyzer.cases $* $(CURDIR)/$(@D) \
+	  $(if $(analyzer_$*_BIN_WIDTH),--bin-width $(analyzer_$*_BIN_WIDTH)) 2>&1 | tee $(CURDIR)/$(@D)/cases.log
 
 .PRECIOUS: $(ANALYZER_CASES)/%/cmds.txt
 

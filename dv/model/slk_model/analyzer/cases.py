@@ -23,13 +23,14 @@ def log(text):
 class Case:
     """Commands, beats and metadata of one case, judged by the model as it is built."""
 
-    def __init__(self, name, seed, exact=True, kind="directed"):
+    def __init__(self, name, seed, exact=True, kind="directed", bin_width=spec.BIN_WIDTH):
         self.name = name
         self.seed = seed
+        self.bin_width = bin_width
         self.rng = np.random.default_rng(seed)
         self.cmds = files.CommandWriter()
         self.beats = [[]]
-        self.meta = {"name": name, "seed": seed, "kind": kind, "exact": exact,
+        self.meta = {"name": name, "seed": seed, "kind": kind, "exact": exact, "bin_width": bin_width,
                      "checks": [], "notes": []}
         self.models = None
 
@@ -134,7 +135,8 @@ class Case:
         for segment, accesses in enumerate(self.cmds.planned):
             for access in accesses:
                 access.expect_error = None
-            model = SegmentModel(self.transferred(segment), accesses, observed=False).run()
+            model = SegmentModel(self.transferred(segment), accesses, observed=False,
+                                 bin_width=self.bin_width).run()
             self.models.append(model)
         return self.models[-1]
 
@@ -894,6 +896,65 @@ def release_after_loss(seed=1):
     return test
 
 
+@case
+def saturation(seed=1, bin_width=None):
+    if bin_width is None or not 2 <= bin_width < spec.BIN_WIDTH:
+        raise ValueError(f"saturation: needs a build with narrow bins, --bin-width 2 to {spec.BIN_WIDTH - 1}")
+    test = Case("saturation", seed, bin_width=bin_width)
+    test.meta["checks"] = ["a bin of each histogram saturated in a cycle", "SATURATED and its write-one-to-clear",
+                           "irq with IRQ_SATURATED", "an increment of a saturated bin sets SATURATED again"]
+    full = (1 << bin_width) - 1
+
+    # Events 3 samples apart give every trigger R+A 1, A 2 and Rossi differences of 192 and 384
+    spacing = 3 * UNITS
+    test.configure(preset_lo=0, preset_hi=0, **SHORT)
+    test.clear()
+    test.ctrl(True)
+    test.command(spec.START)
+    test.read(spec.STATUS)
+    time = 5_000_000 * UNITS
+    events = [gen.Event(time + index * spacing, index % 16) for index in range(full + 12)]
+    clock = test.send(events, test.clock + 10)
+
+    # A sparser tail fills bins that stay below the maximum
+    tail = [gen.Event(events[-1].time + 40 * UNITS + index * 4 * UNITS, 3) for index in range(4)]
+    clock = test.send(tail, clock + 40)
+    test.at(clock + 20)
+    test.command(spec.STOP)
+    test.after_done(100)
+    test.read(spec.STATUS)
+    for address in (spec.HIST_RA + 4, spec.HIST_A + 8, spec.HIST_ROSSI + 4 * 192, spec.HIST_ROSSI + 4 * 384):
+        test.read(address)
+
+    # Mask SATURATED in, out and in again
+    test.ctrl(True, spec.CTRL_IRQ_SATURATED)
+    test.wait(10)
+    test.ctrl(True)
+    test.wait(10)
+    test.ctrl(True, spec.CTRL_IRQ_SATURATED)
+    test.wait(10)
+
+    # Clear it with the wrong byte, then the right one
+    test.write(spec.STATUS, spec.SATURATED, 0x1)
+    test.read(spec.STATUS)
+    test.write(spec.STATUS, spec.SATURATED, 0x2)
+    test.read(spec.STATUS)
+
+    # A second cycle adds to the saturated bins and sets SATURATED again
+    test.command(spec.START)
+    test.read(spec.STATUS)
+    more = [gen.Event(tail[-1].time + 40 * UNITS + index * spacing, index % 16) for index in range(6)]
+    clock = test.send(more, test.clock + 20)
+    test.at(clock + 20)
+    test.command(spec.STOP)
+    test.after_done(100)
+    test.read(spec.STATUS)
+    test.write(spec.STATUS, 0xFFFFFFFF)
+    test.read(spec.STATUS)
+    test.finish()
+    return test
+
+
 # Measurements
 @case
 def rate(seed=1):
@@ -967,6 +1028,7 @@ def main(argv=None):
     parser.add_argument("name", help="case name, or list")
     parser.add_argument("folder", nargs="?")
     parser.add_argument("--seed", type=int)
+    parser.add_argument("--bin-width", type=int, help="bin width of the build under test, for narrow-bin cases")
     args = parser.parse_args(argv)
     if args.name == "list":
         print("\n".join(sorted(CASES) + ["system_correlated"]))
@@ -978,7 +1040,10 @@ def main(argv=None):
         from .system import system_correlated
         CASES[args.name] = system_correlated
     builder = CASES[args.name]
-    test = builder() if args.seed is None else builder(args.seed)
+    options = {} if args.seed is None else {"seed": args.seed}
+    if args.bin_width is not None:
+        options["bin_width"] = args.bin_width
+    test = builder(**options)
     test.save(args.folder)
     return 0
 

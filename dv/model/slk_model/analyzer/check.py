@@ -78,8 +78,9 @@ def register_name(address):
 
 
 class SegmentCheck:
-    def __init__(self, report, number, beats, accesses, irq, end_clock, exact):
+    def __init__(self, report, number, beats, accesses, irq, end_clock, exact, bin_width=spec.BIN_WIDTH):
         self.report = report
+        self.bin_width = bin_width
         self.number = number
         self.beats = beats
         self.accesses = accesses
@@ -93,7 +94,8 @@ class SegmentCheck:
                 f"0x{access.address:04x} ({register_name(access.address)}) ready at clock {access.ready}")
 
     def run(self):
-        model = SegmentModel(self.beats, self.accesses, observed=True, exact=self.exact).run()
+        model = SegmentModel(self.beats, self.accesses, observed=True, exact=self.exact,
+                             bin_width=self.bin_width).run()
         self.model = model
         for text in model.mismatches:
             self.report.mismatch(f"segment {self.number}: {text}")
@@ -188,6 +190,8 @@ class SegmentCheck:
             choices = {low}
             choices.update(clock - 1 for clock, _value in observed if low + 1 <= clock <= top + 1)
             options.append(sorted(choices))
+        rises = model.rise_choices([clock - 1 for clock, _value in observed])
+        options += rises
         combos = [[]]
         for choices in options:
             combos = [combo + [choice] for combo in combos for choice in choices][:512]
@@ -195,7 +199,7 @@ class SegmentCheck:
         for lag in self.lost_lags:
             for combo in combos:
                 chosen = {window[0]: done for window, done in zip(windows, combo)}
-                expected = model.irq_changes(lag, chosen, self.end_clock - 2)
+                expected = model.irq_changes(lag, chosen, self.end_clock - 2, combo[len(windows):])
                 if expected == observed:
                     return
                 if best is None:
@@ -224,9 +228,14 @@ def final_reads(accesses):
     return values
 
 
-def check_invariants(report, segment, accesses, drops_at_least=0):
-    """Conservation among the last values read; a case that reads everything at the end checks all."""
+def check_invariants(report, segment, accesses, drops_at_least=0, bin_width=spec.BIN_WIDTH):
+    """Conservation among the last values read; a case that reads everything at the end checks all.
+
+    A histogram with a saturated bin holds fewer increments than were counted, so its sum
+    is then only bounded.
+    """
     values = final_reads(accesses)
+    bin_max = (1 << bin_width) - 1
 
     def counter(name):
         low = values.get(spec.COUNTER_OFFSET[name])
@@ -253,17 +262,18 @@ def check_invariants(report, segment, accesses, drops_at_least=0):
         if bins is None or triggers is None or sums is None:
             continue
         checked += 1
-        if sum(bins) != triggers:
+        saturated = bin_max in bins
+        if sum(bins) != triggers and not (saturated and sum(bins) < triggers):
             report.mismatch(f"segment {segment}: the {name} histogram sums to {sum(bins)}, TRIGGERS is {triggers}")
         below = sum(index * count for index, count in enumerate(bins[:-1]))
         if not below + 255 * bins[-1] <= sums:
             report.mismatch(f"segment {segment}: {total} {sums} is below what the {name} histogram holds")
-        if bins[-1] == 0 and below != sums:
+        if bins[-1] == 0 and not saturated and below != sums:
             report.mismatch(f"segment {segment}: {total} {sums} differs from the {name} histogram's sum {below}")
     rossi, pairs = histogram("ROSSI"), counter("ROSSI_PAIRS")
     if rossi is not None and pairs is not None:
         checked += 1
-        if sum(rossi) != pairs:
+        if sum(rossi) != pairs and not (bin_max in rossi and sum(rossi) < pairs):
             report.mismatch(f"segment {segment}: the Rossi histogram sums to {sum(rossi)}, ROSSI_PAIRS is {pairs}")
     if drops is not None and drops < drops_at_least:
         report.mismatch(f"segment {segment}: HISTORY_DROPS {drops}, but at least {drops_at_least} events "
@@ -289,6 +299,7 @@ def check_folder(folder, report=None):
             return report, []
     meta = files.read_case_json(folder)
     exact = bool(meta.get("exact", True))
+    bin_width = int(meta.get("bin_width", spec.BIN_WIDTH))
     beats = files.read_beats(os.path.join(folder, "beats_log.txt"))
     accesses = files.read_accesses(os.path.join(folder, "analyzer_apb.txt"))
     irq = files.read_irq(os.path.join(folder, "irq.txt"))
@@ -297,7 +308,7 @@ def check_folder(folder, report=None):
         report.mismatch(f"{os.path.basename(commands)} has no END")
     segments = len(ends)
     report.info(f"case {meta.get('name')} seed {meta.get('seed')}: {segments} reset segments, "
-                f"{'exact' if exact else 'drops open, checked by invariants'}")
+                f"{'exact' if exact else 'drops open, checked by invariants'}, bins of {bin_width} bits")
     for name, logged in (("beats_log.txt", beats), ("analyzer_apb.txt", accesses), ("irq.txt", irq)):
         if len(logged) != segments:
             report.mismatch(f"{name} has {len(logged)} reset segments, cmds.txt has {segments}")
@@ -305,11 +316,12 @@ def check_folder(folder, report=None):
     models = []
     for number in range(segments):
         check_completed(report, number, planned[number], accesses[number])
-        segment = SegmentCheck(report, number, beats[number], accesses[number], irq[number], ends[number], exact)
+        segment = SegmentCheck(report, number, beats[number], accesses[number], irq[number], ends[number], exact,
+                               bin_width)
         model = segment.run()
         models.append(model)
         invariants = check_invariants(report, number, accesses[number],
-                                      meta.get("drops_at_least", 0) if number == segments - 1 else 0)
+                                      meta.get("drops_at_least", 0) if number == segments - 1 else 0, bin_width)
         counts = segment.counts
         stored = (f"{len(model.stored_times)} events stored, {sum(model.stored_counted)} counted"
                   + ("" if exact else " if nothing were dropped"))

@@ -12,6 +12,7 @@ import sys
 from .. import files as top_files
 from .. import spec
 from . import files
+from . import spec as analyzer_spec
 from .model import Access, SegmentModel
 
 
@@ -73,9 +74,11 @@ class EarliestModel(SegmentModel):
 def loopback(case_folder, run_folder):
     os.makedirs(run_folder, exist_ok=True)
     segments, transferred = plan_segments(case_folder)
+    meta = files.read_case_json(case_folder) or {}
     irq = []
     for accesses, beats in zip(segments, transferred):
-        model = EarliestModel(beats, accesses, observed=False).run()
+        model = EarliestModel(beats, accesses, observed=False,
+                              bin_width=meta.get("bin_width", analyzer_spec.BIN_WIDTH)).run()
         for access in accesses:
             access.error = access.expect_error
             if not access.write:

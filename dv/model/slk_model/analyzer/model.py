@@ -254,12 +254,14 @@ class SegmentModel:
     seen. Without them an access whose outcome is open raises Ambiguous.
     """
 
-    def __init__(self, beats, accesses, observed, histograms_known=False, exact=True):
+    def __init__(self, beats, accesses, observed, histograms_known=False, exact=True, bin_width=spec.BIN_WIDTH):
         self.beats = beats
         self.accesses = accesses
         self.observed = observed
         self.exact = exact
+        self.bin_max = (1 << bin_width) - 1
         self.mismatches = []
+        self.saturations = None
 
         # Registers
         self.ctrl = 0
@@ -591,6 +593,12 @@ class SegmentModel:
             value |= spec.DONE
         if self.last_clear(clock) < 0 and not self.histograms_known_from_start:
             mask &= ~spec.SATURATED
+        else:
+            saturated = self.saturated_visible(clock)
+            if saturated is None:
+                mask &= ~spec.SATURATED
+            elif saturated:
+                value |= spec.SATURATED
         choices = {lag: value | (spec.LOST if self.lost_visible(clock, lag) else 0)
                    for lag in range(COUNTER_LAG_MAX + 1)}
         return Expect.choice("LOST", choices, mask)
@@ -646,9 +654,16 @@ class SegmentModel:
                 value = mask
         return value
 
-    def irq_changes(self, lag, chosen, last_clock):
-        """irq changes (clock, value) up to a clock for one LOST latency and chosen DONE clocks."""
+    def irq_changes(self, lag, chosen, last_clock, rises=None):
+        """irq changes (clock, value) up to a clock for one LOST latency, chosen DONE clocks and
+        chosen clocks at which SATURATED rises in each of its epochs (the earliest sure ones
+        by default)."""
+        if rises is None:
+            rises = [choices[0] for choices in self.rise_choices()]
+        epochs = self.saturation_epochs()
         points = {0}
+        points.update(epochs)
+        points.update(rise for rise in rises if rise is not None)
         for start, _mask in self.mask_timeline:
             points.add(start)
         for write_clock, _bits in self.w1c:
@@ -667,11 +682,93 @@ class SegmentModel:
                 sticky |= spec.DONE
             if self.lost_visible(point, lag):
                 sticky |= spec.LOST
+            epoch = sum(1 for start in epochs if start <= point) - 1
+            if rises[epoch] is not None and rises[epoch] <= point:
+                sticky |= spec.SATURATED
             new = bool(sticky & self.mask_at(point))
             if new != level:
                 changes.append((point + 1, int(new)))
                 level = new
         return changes
+
+    # Saturation
+    def saturation_windows(self):
+        """First and last clock (None while the cycle runs on) in which each increment that finds
+        its bin saturated can set SATURATED.
+
+        The specification leaves that clock open between the trigger's record and the end of
+        its cycle, so the last clock is the cycle's latest DONE with the counters' allowance.
+        Cycles before the first CLEAR are left out, because their bins are unknown.
+        """
+        if self.saturations is not None:
+            return self.saturations
+        windows = set()
+        totals = {}
+        for cycle in self.cycles:
+            first = self.last_clear(cycle.start)
+            if first < 0 and not self.histograms_known_from_start:
+                continue
+            counts = totals.setdefault(first, {})
+            tally = self.tally(cycle)
+            last = None
+            if cycle.end is not None:
+                low, high = self.done_bounds(cycle)
+                last = (high if high is not None else max(low, self.cycle_estimate(cycle))) + COUNTER_LAG_MAX
+            for name, table in tally.ordinals.items():
+                for index, ordinals in table.items():
+                    before = counts.get((name, index), 0)
+                    for ordinal in ordinals[max(0, self.bin_max - before):]:
+                        windows.add((int(tally.clocks[ordinal]) + 1, last))
+                    counts[(name, index)] = before + len(ordinals)
+        self.saturations = sorted(windows, key=lambda window: (window[0], window[1] is None, window[1] or 0))
+        return self.saturations
+
+    def saturation_epochs(self):
+        """Clocks from which SATURATED starts anew: reset, then each write of one to it."""
+        return [0] + sorted({write_clock + 1 for write_clock, bits in self.w1c if bits & spec.SATURATED})
+
+    def saturated_visible(self, clock):
+        """SATURATED in a clock, or None where the open windows leave it undecided."""
+        cleared = max(start for start in self.saturation_epochs() if start <= clock)
+        undecided = False
+        for low, high in self.saturation_windows():
+            if low > clock:
+                continue
+            if high is not None and min(high, clock) < cleared:
+                continue
+            if low >= cleared and high is not None and high <= clock:
+                return True
+            undecided = True
+        return None if undecided else False
+
+    def rise_choices(self, observed=()):
+        """Clocks at which SATURATED can first be set in each epoch, None where it may stay clear.
+
+        The choices are the earliest clock and every observed clock inside the possible range.
+        """
+        epochs = self.saturation_epochs()
+        choices = []
+        for number, start in enumerate(epochs):
+            end = epochs[number + 1] if number + 1 < len(epochs) else None
+            reach = [(low, high) for low, high in self.saturation_windows()
+                     if (end is None or low < end) and (high is None or high >= start)]
+            sure = [high for low, high in reach
+                    if low >= start and high is not None and (end is None or high < end)]
+            if not reach:
+                choices.append([None])
+                continue
+            first = max(start, min(low for low, _high in reach))
+            last = min(sure) if sure else None
+            if last is None:
+                tops = [high for _low, high in reach]
+                last = None if None in tops or end is None else min(end - 1, max(tops))
+                if last is None and end is not None:
+                    last = end - 1
+            options = [] if sure else [None]
+            options.append(first)
+            options += [clock for clock in observed if first < clock and (last is None or clock <= last)]
+            choices.append(options)
+        return choices
 
     # Counters
     def counter_arrays(self):
@@ -787,7 +884,7 @@ class SegmentModel:
         if last < 0 and not self.histograms_known_from_start:
             return Expect.any("histogram not cleared since reset"), holding
         low, high = self.engine_bounds(access.ready, name, index)
-        low, high = min(low, spec.BIN_MAX), min(high, spec.BIN_MAX)
+        low, high = min(low, self.bin_max), min(high, self.bin_max)
         if low == high:
             return Expect.exact(low), holding
         return Expect.range(low, high, "live read"), holding
@@ -855,7 +952,7 @@ class SegmentModel:
             values[name] = self.engine_bounds(clock, name)[1]
         histograms = {}
         for name, _base, bins in spec.HISTOGRAMS:
-            histograms[name] = [min(self.engine_bounds(clock, name, index)[1], spec.BIN_MAX)
+            histograms[name] = [min(self.engine_bounds(clock, name, index)[1], self.bin_max)
                                 for index in range(bins)]
         return values, histograms
 

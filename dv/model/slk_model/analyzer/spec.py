@@ -9,7 +9,8 @@ ROSSI_WINDOW = 32
 ROSSI_BINS = 512
 ROSSI_SHIFT_MAX = 6
 MULT_BINS = 256
-BIN_MAX = (1 << 32) - 1
+BIN_WIDTH = 32
+BIN_MAX = (1 << BIN_WIDTH) - 1
 COUNTER_MASK = (1 << 64) - 1
 
 # Clocks seen at the ports
