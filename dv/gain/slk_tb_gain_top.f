@@ -1,0 +1,7 @@
+dv/tb/slk_tb_sequencer.sv
+dv/gain/slk_tb_gain_apb_master.sv
+dv/analyzer/slk_tb_axis_source.sv
+dv/analyzer/slk_tb_beat_logger.sv
+dv/analyzer/slk_tb_irq_logger.sv
+dv/gain/slk_tb_gain_code_logger.sv
+dv/gain/slk_tb_gain_top.sv
