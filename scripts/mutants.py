@@ -418,9 +418,9 @@ def judge(folder, target, code, log, message=None):
     if code == 0:
         return "survived"
     # Read the log line by line, because a run that fails in every clock can write gigabytes.
-    # Format fields of the message stand for any value.
+    # Format fields of the message, with or without a width, stand for any value.
     failed, fired = False, False
-    pattern = re.compile(re.sub(r"%0?[dbhx]", ".*?", re.escape(message or "")))
+    pattern = re.compile(re.sub(r"%\d*[dbhx]", ".*?", re.escape(message or "")))
     with open(log, errors="replace") as handle:
         for line in handle:
             failed = failed or line.startswith(f"FAIL {name} {simulator} seed")
@@ -547,6 +547,11 @@ def run(ids, jobs, timeout):
             lines_now[identifier] = number
             shown = ", ".join(f"{column} {state}" if BY_MESSAGE else state for column, state in status.items())
             print(f"mutant: {identifier} {shown} ({seconds:.0f} s) [{done}/{len(pending)}]", flush=True)
+            # Write each result as it comes, so a long run that is stopped keeps what it judged
+            row = next(row for row in rows if row["id"] == identifier)
+            row.update(status)
+            row["line"] = number
+            write_table(rows)
 
     for row in rows:
         row.update(results.get(row["id"], {}))
