@@ -85,7 +85,7 @@ class SegmentCheck:
             if beat[0] <= previous[0]:
                 self.mismatch(f"beats_log.txt has beat clock {beat[0]} after {previous[0]}")
                 return None
-        self.model = GainModel.run(self.beats, self.accesses, self.end_clock - 1)
+        self.model = GainModel().run(self.beats, self.accesses, self.end_clock - 1)
         if "waits" in self.checks:
             self.check_waits()
         self.check_accesses()

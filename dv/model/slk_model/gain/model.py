@@ -637,18 +637,17 @@ class GainModel:
     def under_way(self):
         return sum(channel.left + channel.right for channel in self.channels)
 
-    @classmethod
-    def run(cls, beats, accesses, end_clock):
-        model = cls()
+    def run(self, beats, accesses, end_clock):
+        """Feed a whole segment in clock order and advance through end_clock or the last input."""
         for clock, last, data in beats:
-            model.deliver(clock, last, data)
+            self.deliver(clock, last, data)
         for acc in sorted(accesses, key=lambda item: item.ready):
-            model.access(acc)
+            self.access(acc)
         last_input = max([beats[-1][0] if beats else -1] + [acc.ready for acc in accesses])
-        model.advance(max(end_clock, last_input))
-        return model
+        self.advance(max(end_clock, last_input))
+        return self
 
 
 def run(beats, accesses, end_clock):
     """Model of a whole segment: beats as (clock, last, data), accesses as Access, run through end_clock."""
-    return GainModel.run(beats, accesses, end_clock)
+    return GainModel().run(beats, accesses, end_clock)
