@@ -50,7 +50,6 @@ module slk_gain_loop_checker
   logic                [              CODE_W-1:0]             host_value_q;
   slk_gain_acc_t       [       GAIN_CHANNELS-1:0]             accumulator_q;
   logic                [       GAIN_CHANNELS-1:0]             at_limit_q;
-  logic                [       GAIN_CHANNELS-1:0]             strobe_q;
   logic                [GAIN_CHANNELS*CODE_W-1:0]             gain_code_q;
   logic                                                       in_reset_q;
   logic                                                       out_of_reset_q;
@@ -99,7 +98,6 @@ module slk_gain_loop_checker
     host_value_q <= code_value;
     accumulator_q <= accumulator;
     at_limit_q <= at_limit;
-    strobe_q <= gain_strobe;
     gain_code_q <= gain_code;
     in_reset_q <= !rst_n;
     count_update_q <= count_update;
@@ -225,7 +223,7 @@ module slk_gain_loop_checker
       host_mismatch[channel] = host_write_q[channel]
           && (accumulator[channel] != {host_value_q, CODE_FRAC_W'(0)} || at_limit[channel]);
       idle_mismatch[channel] = channel >= NUM_CHANNELS
-          && (accumulator[channel] != ACC_RESET || at_limit[channel] || strobe_q[channel]);
+          && (accumulator[channel] != ACC_RESET || at_limit[channel] || gain_strobe[channel]);
     end
   end
 
@@ -248,25 +246,25 @@ module slk_gain_loop_checker
         code_mismatch
     );
 
-  assert property (@(posedge clk) disable iff (!rst_n || !out_of_reset_q)
-      (code_moved & ~gain_strobe) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_of_reset_q |-> (code_moved & ~gain_strobe) == '0)
   else $error("loop: a code changed without its strobe, channels %b", code_moved & ~gain_strobe);
 
-  assert property (@(posedge clk) disable iff (!rst_n || !out_of_reset_q)
-      gain_strobe == expected_strobe)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_of_reset_q |-> gain_strobe == expected_strobe)
   else $error("loop: gain_strobe %b where %b was expected", gain_strobe, expected_strobe);
 
   // Only an uncancelled update or a host write changes an accumulator or AT_LIMIT
-  assert property (@(posedge clk) disable iff (!rst_n || !out_of_reset_q)
-      ((accumulator_moved | limit_moved) & ~done_onehot & ~host_write_q) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_of_reset_q |-> ((accumulator_moved | limit_moved) & ~done_onehot & ~host_write_q) == '0)
   else
     $error(
         "loop: an accumulator changed with no update or host write, channels %b",
         (accumulator_moved | limit_moved) & ~done_onehot & ~host_write_q
     );
 
-  assert property (@(posedge clk) disable iff (!rst_n || !out_of_reset_q)
-      entered_q[DONE_AGE] && !done
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_of_reset_q && entered_q[DONE_AGE] && !done
       |-> !accumulator_moved[done_channel] || host_write_q[done_channel])
   else $error("loop: a cancelled update of channel %0d wrote its code", done_channel);
 
@@ -312,22 +310,22 @@ module slk_gain_loop_checker
   else $error("loop: channel %0d moved up past CODE_MAX", done_channel);
 
   // Counter strobes
-  assert property (@(posedge clk) disable iff (!rst_n || !out_of_reset_q)
-      count_update_q == done_changed)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_of_reset_q |-> count_update_q == done_changed)
   else
     $error(
         "loop: count.update %0d for a write that changed the code %0d", count_update_q, done_changed
     );
 
-  assert property (@(posedge clk) disable iff (!rst_n || !out_of_reset_q)
-      count_limit_q == (done && expected_clamp_q))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_of_reset_q |-> count_limit_q == (done && expected_clamp_q))
   else
     $error(
         "loop: count.limit %0d where the clamp was %0d", count_limit_q, done && expected_clamp_q
     );
 
   // Host code writes
-  assert property (@(posedge clk) disable iff (!rst_n || !out_of_reset_q) host_mismatch == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset_q |-> host_mismatch == '0)
   else
     $error(
         "loop: a host code write did not load its code or clear AT_LIMIT, channels %b",
@@ -344,12 +342,12 @@ module slk_gain_loop_checker
   assert property (@(posedge clk) disable iff (!rst_n) !repeated)
   else $error("loop: second update of channel %0d while one is in the loop", update_channel);
 
-  assert property (@(posedge clk) disable iff (!rst_n || !out_of_reset_q)
-      busy != '0 |-> !global_moved)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_of_reset_q && busy != '0 |-> !global_moved)
   else $error("loop: a loop setting changed while an update was in the loop");
 
-  assert property (@(posedge clk) disable iff (!rst_n || !out_of_reset_q)
-      (busy & settings_moved) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_of_reset_q |-> (busy & settings_moved) == '0)
   else
     $error(
         "loop: code limits changed while an update of the channel was in the loop, channels %b",
@@ -367,7 +365,7 @@ module slk_gain_loop_checker
   else $error("loop: update of channel %0d, which does not exist", update_channel);
 
   // Channels that do not exist
-  assert property (@(posedge clk) disable iff (!rst_n || !out_of_reset_q) idle_mismatch == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset_q |-> idle_mismatch == '0)
   else $error("loop: a channel past NUM_CHANNELS left its reset state, channels %b", idle_mismatch);
 
 endmodule
