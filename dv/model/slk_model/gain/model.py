@@ -290,7 +290,7 @@ class GainModel:
             if after & bit:
                 channel.tracking = True
                 channel.left = channel.right = 0
-                channel.run = channel.run_sign = 0
+                channel.run = 0
                 channel.ticks = 0
                 channel.locked = channel.timed_out = channel.guard = False
             else:
@@ -383,7 +383,7 @@ class GainModel:
             return
         if abs(imbalance) <= settings["DEADBAND"]:
             channel.locked = True
-            channel.run = channel.run_sign = 0
+            channel.run = 0
             return
         channel.locked = False
         sign = 1 if imbalance > 0 else 0
@@ -415,7 +415,7 @@ class GainModel:
             self.touch(index)
             if timeout and channel.ticks >= timeout:
                 self.discard(clock, channel)
-                channel.run = channel.run_sign = 0
+                channel.run = 0
                 channel.locked = False
                 channel.timed_out = True
                 channel.ticks = 0
