@@ -268,9 +268,11 @@ Run guard
 ~~~~~~~~~
 
 The run counts the channel's consecutive acting batches with one sign of *e*
-(``RUN`` and ``RUN_SIGN`` in the channel's ``STATE``). An acting batch whose
-sign differs from ``RUN_SIGN`` sets the run to 1 and ``RUN_SIGN`` to its
-sign (1 for *e* > 0); one of the same sign adds 1, up to 255. When the run
+(``RUN`` and ``RUN_SIGN`` in the channel's ``STATE``). An acting batch that
+finds the run at 0, or whose sign differs from ``RUN_SIGN``, sets the run to
+1 and ``RUN_SIGN`` to its sign (1 for *e* > 0); one of the same sign adds 1,
+up to 255. Wherever this document says that the run restarts from 0, only
+``RUN`` is cleared and ``RUN_SIGN`` keeps its value. When the run
 reaches ``RUN_LIMIT`` (1 to 255; 0 turns the guard off), that batch sends no
 update and starts no settle, ``GUARD`` and ``NO_PEAK`` are set, the sticky
 ``LOST`` bit is set and ``LOST_PEAKS`` counts one. So with ``RUN_LIMIT`` = *N*
@@ -325,8 +327,9 @@ A shared tick marks the clocks *t* with *t* mod 65,536 = 65,535. Each
 channel's timer (``TICKS`` in its ``STATE``) counts the ticks in which the
 channel is tracking. It restarts from 0 at each of the channel's batch ends
 (a tick in the clock of a batch end is not counted), and is 0 while the
-channel does not track. When it reaches ``TIMEOUT`` (1 to 65,535; 0 turns it
-off), the channel times out in that clock:
+channel does not track. With ``TIMEOUT`` at 0 it wraps at 2\ :sup:`16`.
+When it reaches ``TIMEOUT`` (1 to 65,535; 0 turns it off), the channel times
+out in that clock:
 
 * *L* and *R* are discarded (set to 0), the run restarts from 0 and
   ``LOCKED`` is cleared;
@@ -336,7 +339,10 @@ off), the channel times out in that clock:
   ``TIMEOUT`` ticks.
 
 ``NO_PEAK`` set by a timeout is cleared by the channel's next batch end,
-which is judged as usual. Several channels can time out in one clock.
+which is judged as usual. Several channels can time out in one clock. A
+timeout does not cancel an update already on its way to the loop (this can
+happen only with ``TIMEOUT`` = 1, when a tick follows an acting batch end
+within ``L_UPDATE`` clocks).
 
 Starting and stopping
 ~~~~~~~~~~~~~~~~~~~~~
@@ -423,7 +429,8 @@ Host code writes
 ~~~~~~~~~~~~~~~~
 
 A write of a channel's ``CODE`` (allowed only while its ``TRACK`` bit is 0)
-loads *A* with the written code and a zero fraction. In the next clock
+loads *A* with the code it stores and a zero fraction, also when the
+enabled bytes leave the code as it was. In the next clock
 ``gain_code`` shows it with ``gain_strobe`` high, ``AT_LIMIT`` is cleared,
 and the channel starts to settle in the clock of the write. ``UPDATES`` does
 not count host writes.
