@@ -949,6 +949,9 @@ def saturation(seed=1, bin_width=None):
     test.command(spec.STOP)
     test.after_done(100)
     test.read(spec.STATUS)
+
+    # Clear it once the counters' allowance after DONE has passed, so the rise is surely seen first
+    test.wait(40)
     test.write(spec.STATUS, 0xFFFFFFFF)
     test.read(spec.STATUS)
     test.finish()
