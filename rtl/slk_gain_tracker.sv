@@ -24,11 +24,13 @@ module slk_gain_tracker
   logic                  [        TICK_LOG2-1:0]                        tick_count_q;
   logic                  [      EVENT_DELAY-1:0]                        tick_delay_q;
   logic                  [      EVENT_DELAY-1:0][GAIN_CHANNELS-1:0]     tracking_delay_q;
-  logic                  [      EVENT_DELAY-1:0]                        code_write_delay_q;
-  logic                  [      EVENT_DELAY-1:0][GAIN_CHANNEL_W-1:0]    code_channel_delay_q;
+  logic                  [    EVENT_DELAY-2:0]                          code_write_delay_q;
+  logic                  [    EVENT_DELAY-2:0][GAIN_CHANNEL_W-1:0]      code_channel_delay_q;
   logic                                                                 hit_valid_q;
   logic                  [   GAIN_CHANNEL_W-1:0]                        hit_channel_q;
   slk_gain_side_e                                                       hit_side_q;
+  logic                  [    GAIN_CHANNELS-1:0]                        channel_hit_q;
+  slk_gain_side_e        [    GAIN_CHANNELS-1:0]                        channel_side_q;
   logic                  [    GAIN_CHANNELS-1:0]                        tracking_now;
   logic                  [    GAIN_CHANNELS-1:0]                        tracked_since;
   logic                                                                 tick_now;
@@ -45,12 +47,13 @@ module slk_gain_tracker
   logic                                                                 timeout_on_q;
   logic                  [        TIMEOUT_W-1:0]                        timeout_last_q;
   logic                  [         SETTLE_W-1:0]                        settle_load_q;
-  logic                                                                 settle_long_q;
+  logic                  [         SETTLE_W-1:0]                        settle_late_load_q;
   logic                                                                 settle_on_q;
+  logic                                                                 settle_long_q;
+  logic                                                                 settle_later_q;
 
   // Channel results
-  logic                  [    GAIN_CHANNELS-1:0]                        channel_hit;
-  logic                  [    GAIN_CHANNELS-1:0]                        channel_code_write;
+  logic                  [    GAIN_CHANNELS-1:0]                        channel_code_write_q;
   logic                  [    GAIN_CHANNELS-1:0]                        skip;
   logic                  [    GAIN_CHANNELS-1:0]                        batch_end;
   logic                  [    GAIN_CHANNELS-1:0]                        lost;
@@ -77,7 +80,6 @@ module slk_gain_tracker
   slk_gain_track_state_t [    GAIN_CHANNELS-1:0]                        status_state_q;
   slk_gain_counts_t      [    GAIN_CHANNELS-1:0]                        status_counts_q;
   slk_gain_counts_t      [    GAIN_CHANNELS-1:0]                        status_last_q;
-  logic                  [    GAIN_CHANNELS-1:0][CHANNEL_BATCHES_W-1:0] status_batches_q;
 
   // Count the tick clocks
   always_ff @(posedge clk) begin
@@ -96,18 +98,34 @@ module slk_gain_tracker
       code_write_delay_q <= '0;
       code_channel_delay_q <= '0;
       hit_valid_q <= 1'b0;
+      channel_hit_q <= '0;
+      channel_code_write_q <= '0;
     end else begin
       tick_delay_q <= {tick_delay_q[EVENT_DELAY-2:0], tick_count_q == TICK_LAST};
       tracking_delay_q <= {tracking_delay_q[EVENT_DELAY-2:0], settings.tracking};
-      code_write_delay_q <= {code_write_delay_q[EVENT_DELAY-2:0], settings.code_write};
-      code_channel_delay_q <= {code_channel_delay_q[EVENT_DELAY-2:0], settings.code_channel};
+      code_write_delay_q <= {code_write_delay_q[EVENT_DELAY-3:0], settings.code_write};
+      code_channel_delay_q <= {code_channel_delay_q[EVENT_DELAY-3:0], settings.code_channel};
       hit_valid_q <= hit.valid;
+      for (int unsigned channel = 0; channel < GAIN_CHANNELS; channel++) begin
+        channel_hit_q[channel] <= hit.valid && hit.channel == GAIN_CHANNEL_W'(channel)
+            && channel < NUM_CHANNELS;
+        channel_code_write_q[channel] <= code_write_delay_q[EVENT_DELAY-2]
+            && code_channel_delay_q[EVENT_DELAY-2] == GAIN_CHANNEL_W'(channel) && channel < NUM_CHANNELS;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     hit_channel_q <= hit.channel;
     hit_side_q <= hit.side;
+  end
+
+  // Give each channel its own copy of the side
+  // The copies differ, so synthesis keeps them apart and the side drives one channel each.
+  always_ff @(posedge clk) begin
+    for (int unsigned channel = 0; channel < GAIN_CHANNELS; channel++) begin
+      channel_side_q[channel] <= (hit.channel == GAIN_CHANNEL_W'(channel)) ? hit.side : SIDE_OUT;
+    end
   end
 
   always_comb begin
@@ -133,26 +151,24 @@ module slk_gain_tracker
     run_limit_last_q <= settings.global_settings.run_limit - 1'b1;
     timeout_on_q <= settings.global_settings.timeout != '0;
     timeout_last_q <= settings.global_settings.timeout - 1'b1;
-    settle_load_q <= (settings.global_settings.settle == '0) ? '0 : settings.global_settings.settle - 1'b1;
-    settle_long_q <= settings.global_settings.settle > 32'd1;
+    settle_load_q <= (settings.global_settings.settle > 32'd1) ? settings.global_settings.settle - 32'd1 : '0;
+    settle_late_load_q <= (settings.global_settings.settle > 32'd2) ? settings.global_settings.settle - 32'd2 : '0;
     settle_on_q <= settings.global_settings.settle != '0;
+    settle_long_q <= settings.global_settings.settle > 32'd1;
+    settle_later_q <= settings.global_settings.settle > 32'd2;
   end
 
   // Run the channels
   for (genvar channel = 0; channel < GAIN_CHANNELS; channel++) begin : g_channel
     if (channel < NUM_CHANNELS) begin : g_used
-      assign channel_hit[channel] = hit_valid_q && hit_channel_q == GAIN_CHANNEL_W'(channel);
-      assign channel_code_write[channel] = code_write_delay_q[EVENT_DELAY-1]
-          && code_channel_delay_q[EVENT_DELAY-1] == GAIN_CHANNEL_W'(channel);
-
       slk_gain_tracker_channel u_channel (
           .clk(clk),
           .rst_n(rst_n),
           .tracking(tracking_now[channel]),
-          .code_write(channel_code_write[channel]),
+          .code_write(channel_code_write_q[channel]),
           .tick(tick_now),
-          .hit(channel_hit[channel]),
-          .side(hit_side_q),
+          .hit(channel_hit_q[channel]),
+          .side(channel_side_q[channel]),
           .batch_last(batch_last_q),
           .lock_left_low(lock_left_low_q),
           .lock_left_high(lock_left_high_q),
@@ -164,8 +180,10 @@ module slk_gain_tracker
           .timeout_on(timeout_on_q),
           .timeout_last(timeout_last_q),
           .settle_load(settle_load_q),
-          .settle_long(settle_long_q),
+          .settle_late_load(settle_late_load_q),
           .settle_on(settle_on_q),
+          .settle_long(settle_long_q),
+          .settle_later(settle_later_q),
           .skip(skip[channel]),
           .batch_end(batch_end[channel]),
           .lost(lost[channel]),
@@ -178,8 +196,6 @@ module slk_gain_tracker
           .batches(batches[channel])
       );
     end else begin : g_unused
-      assign channel_hit[channel] = 1'b0;
-      assign channel_code_write[channel] = 1'b0;
       assign skip[channel] = 1'b0;
       assign batch_end[channel] = 1'b0;
       assign lost[channel] = 1'b0;
@@ -199,7 +215,7 @@ module slk_gain_tracker
     send_imbalance = '0;
     for (int unsigned channel = 0; channel < GAIN_CHANNELS; channel++) begin
       timeout_sum += TIMEOUTS_INCREMENT_W'(timeout[channel]);
-      send_imbalance |= channel_hit[channel] ? batch_imbalance[channel] : '0;
+      send_imbalance |= channel_hit_q[channel] ? batch_imbalance[channel] : '0;
     end
   end
 
@@ -240,24 +256,23 @@ module slk_gain_tracker
   assign update.channel = update_channel_q;
   assign update.imbalance = update_imbalance_q;
 
-  // Show the channels one clock later, L_COUNT clocks after the record time
+  // Show the channels L_COUNT clocks after the record time
+  // The channels count their batches a clock late, so BATCHES skips this register.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       status_state_q <= '0;
       status_counts_q <= '0;
       status_last_q <= '0;
-      status_batches_q <= '0;
     end else begin
       status_state_q <= state;
       status_counts_q <= counts;
       status_last_q <= last;
-      status_batches_q <= batches;
     end
   end
 
   assign status.state = status_state_q;
   assign status.last = status_last_q;
   assign status.counts = status_counts_q;
-  assign status.batches = status_batches_q;
+  assign status.batches = batches;
 
 endmodule

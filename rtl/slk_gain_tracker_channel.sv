@@ -21,8 +21,10 @@ module slk_gain_tracker_channel
     input  logic                                     timeout_on,
     input  logic                  [   TIMEOUT_W-1:0] timeout_last,
     input  logic                  [    SETTLE_W-1:0] settle_load,
-    input  logic                                     settle_long,
+    input  logic                  [    SETTLE_W-1:0] settle_late_load,
     input  logic                                     settle_on,
+    input  logic                                     settle_long,
+    input  logic                                     settle_later,
     output logic                                     skip,
     output logic                                     batch_end,
     output logic                                     lost,
@@ -52,8 +54,8 @@ module slk_gain_tracker_channel
   // Finished batches
   slk_gain_counts_t                               last_q;
   logic                   [CHANNEL_BATCHES_W-1:0] batches_q;
+  logic                                           batch_done_q;
   slk_gain_counts_t                               last_next;
-  logic                   [CHANNEL_BATCHES_W-1:0] batches_next;
 
   // Run guard, lock and timer
   logic                   [      RUN_LIMIT_W-1:0] run_q;
@@ -74,6 +76,7 @@ module slk_gain_tracker_channel
   logic                   [         SETTLE_W-1:0] settle_remaining_q;
   logic                                           settling_q;
   logic                                           settling_shown_q;
+  logic                                           settle_pending_q;
   logic                                           settle_start;
 
   // Record and tick decisions
@@ -93,7 +96,7 @@ module slk_gain_tracker_channel
   always_comb begin
     starting = tracking && !tracking_q;
     stopping = !tracking && tracking_q;
-    skip = hit && settling_q && !code_write;
+    skip = hit && !code_write && (settling_q || (settle_pending_q && settle_long));
     windowed = hit && !skip && side != SIDE_OUT;
     to_left = side == SIDE_LEFT;
     batch_end = windowed && !starting && total_q == batch_last;
@@ -120,7 +123,6 @@ module slk_gain_tracker_channel
     total_next = total_q;
     imbalance_next = imbalance_q;
     last_next = last_q;
-    batches_next = batches_q;
     run_next = run_q;
     run_sign_next = run_sign_q;
     guard_next = guard_q;
@@ -158,7 +160,6 @@ module slk_gain_tracker_channel
     if (batch_end) begin
       last_next.left = left_next;
       last_next.right = right_next;
-      batches_next = batches_q + 1'b1;
       left_next = '0;
       right_next = '0;
       total_next = '0;
@@ -207,7 +208,6 @@ module slk_gain_tracker_channel
       total_q <= '0;
       imbalance_q <= '0;
       last_q <= '0;
-      batches_q <= '0;
       run_q <= '0;
       run_sign_q <= 1'b0;
       guard_q <= 1'b0;
@@ -221,7 +221,6 @@ module slk_gain_tracker_channel
       total_q <= total_next;
       imbalance_q <= imbalance_next;
       last_q <= last_next;
-      batches_q <= batches_next;
       run_q <= run_next;
       run_sign_q <= run_sign_next;
       guard_q <= guard_next;
@@ -232,23 +231,48 @@ module slk_gain_tracker_channel
     end
   end
 
+  // Count the batch one clock later
+  // The count is shown straight from this register, so it reaches the status in the
+  // same clock as the state that passes through the status register.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      batch_done_q <= 1'b0;
+      batches_q <= '0;
+    end else begin
+      batch_done_q <= batch_end;
+      batches_q <= batches_q + CHANNEL_BATCHES_W'(batch_done_q);
+    end
+  end
+
   // Count the settle down
-  // The remaining count is for the next record time, so a start loads SETTLE - 1 and
-  // the registered flag tells the next record whether it is still inside the window.
+  // The remaining count is for the next record time, so a code write loads SETTLE - 1.
+  // A batch end's start loads SETTLE - 2 one clock later, which keeps the deep batch
+  // decision off the wide counter; no record of the channel can come in between.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       settle_remaining_q <= '0;
       settling_q <= 1'b0;
+      settle_pending_q <= 1'b0;
       settling_shown_q <= 1'b0;
     end else begin
-      if (settle_start) begin
+      if (code_write) begin
         settle_remaining_q <= settle_load;
         settling_q <= settle_long;
+      end else if (settle_pending_q) begin
+        settle_remaining_q <= settle_late_load;
+        settling_q <= settle_later;
       end else begin
         settle_remaining_q <= (settle_remaining_q == '0) ? '0 : settle_remaining_q - 1'b1;
         settling_q <= settle_remaining_q[SETTLE_W-1:1] != '0;
       end
-      settling_shown_q <= settle_start ? settle_on : settling_q;
+      settle_pending_q <= send;
+      if (settle_start) begin
+        settling_shown_q <= settle_on;
+      end else if (settle_pending_q) begin
+        settling_shown_q <= settle_long;
+      end else begin
+        settling_shown_q <= settling_q;
+      end
     end
   end
 
