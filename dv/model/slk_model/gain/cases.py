@@ -472,7 +472,10 @@ def limits_slew(seed=1):
     test.meta["checks"] = ["steps capped at MAX_STEP", "clamp at CODE_MIN and CODE_MAX", "AT_LIMIT and LIMIT",
                            "an unclamped update clears AT_LIMIT"]
     peak, half_width = 10000, 500
-    test.channel(0, peak=peak, half_width=half_width, code_min=0x7FF0, code_max=0x8010)
+
+    # SETTLE first, because a code write settles with the value it finds
+    test.globals(settle=40)
+    test.channel(0, peak=peak, half_width=half_width, code_min=0x7FFA, code_max=0x8008)
     test.channel(1, peak=peak, half_width=half_width, code_min=0x7000, code_max=0x9000)
     test.channel(2, peak=peak, half_width=half_width, code_min=0, code_max=0xFFFF, code=0x0003)
     test.channel(3, peak=peak, half_width=half_width, code_min=0, code_max=0xFFFF, code=0xFFFC)
@@ -501,6 +504,7 @@ def code_outside_limits(seed=1):
     test.meta["checks"] = ["a code outside newly written limits moves toward them by at most MAX_STEP",
                            "never away from them"]
     peak, half_width = 5000, 300
+    test.globals(settle=40)
     test.channel(0, peak=peak, half_width=half_width, code=40000)
     test.channel(0, code_max=36000)
     test.channel(1, peak=peak, half_width=half_width, code=1000)
@@ -833,12 +837,15 @@ def code_after_track_clear(seed=1):
     for offset, code in ((0, 0x7000), (1, 0x9000), (3, 0x8000), (spec.L_UPDATE - 2, 0x8100), (spec.L_UPDATE, 0x8200)):
         clocks = test.batch(15, peak, half_width, 1, 15, start=clock, busy=0.8, longest=3)
         end = clocks[-1]
-        test.batch(0, peak, half_width, 15, 1, start=end + 1, busy=1.0)
+        other = test.batch(0, peak, half_width, 15, 1, start=end + 1, busy=1.0)[-1]
         test.write_ready_at(end + offset, spec.TRACK, 0x0001, intent="ok")
         test.write(address(15, spec.CODE), code, intent="ok")
         test.read(address(15, spec.CODE))
-        test.at(end + 40)
+
+        # Another code write whose strobe meets channel 0's update
+        test.write_ready_at(other + spec.L_UPDATE - 1, address(15, spec.CODE), code + 1, intent="ok")
         test.read(address(15, spec.CODE))
+        test.read(address(0, spec.CODE))
         test.read(address(15, spec.STATE))
         test.track(0x8001)
         clock = max(test.clock, test.free_beat()) + 80
@@ -903,7 +910,8 @@ def tracking_edges(seed=1):
         test.batch(3, peak, half_width, 1, 15, start=ready + 8, busy=0.8, longest=3)
 
         # Stop in the clock of a record
-        stop = test.free_beat() + 6
+        # Let the update through except once
+        stop = test.free_beat() + (6 if offset == 2 else 20)
         test.write_ready_at(stop, spec.TRACK, 0x0000, intent="ok")
         test.record(3, peak, stop + offset)
         test.record(4, peak, stop + offset + 2)
