@@ -92,12 +92,15 @@ module slk_gain_loop
     shifted_q3  <= product_q2 >> settings.global_settings.loop_shift;
   end
 
-  // Limit the step and pick the code limit it moves toward
+  // Limit the step, pick the code limit it moves toward and read the accumulator
+  // The read needs no bypass, because updates of one channel are at least 32
+  // clocks apart and a host write of the channel cancels its update.
   logic                           valid_q4;
   channel_t                       channel_q4;
   logic                           raise_q4;
   logic          [MAX_STEP_W-1:0] step_q4;
   slk_gain_acc_t                  limit_q4;
+  slk_gain_acc_t                  accumulator_q4;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -109,6 +112,7 @@ module slk_gain_loop
 
   always_ff @(posedge clk) begin
     channel_q4 <= channel_q3;
+    accumulator_q4 <= accumulator_q[channel_q3];
     raise_q4 <= negative_q3 ^ settings.global_settings.polarity;
     step_q4 <= shifted_q3 < settings.global_settings.max_step ? shifted_q3
         : settings.global_settings.max_step;
@@ -120,19 +124,12 @@ module slk_gain_loop
   end
 
   // Add the step to the accumulator and widen the limit to hold it
-  // The read needs no bypass, because updates of one channel are at least 32
-  // clocks apart and a host write of the channel cancels its update.
-  slk_gain_acc_t              accumulator_read;
   logic                       valid_q5;
   channel_t                   channel_q5;
   logic                       raise_q5;
   logic          [CODE_W-1:0] old_code_q5;
   sum_t                       sum_q5;
   slk_gain_acc_t              bound_q5;
-
-  always_comb begin
-    accumulator_read = accumulator_q[channel_q4];
-  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -145,13 +142,13 @@ module slk_gain_loop
   always_ff @(posedge clk) begin
     channel_q5 <= channel_q4;
     raise_q5 <= raise_q4;
-    old_code_q5 <= accumulator_read[ACC_W-1:CODE_FRAC_W];
+    old_code_q5 <= accumulator_q4[ACC_W-1:CODE_FRAC_W];
     if (raise_q4) begin
-      sum_q5   <= $signed({2'b00, accumulator_read}) + $signed(SUM_W'(step_q4));
-      bound_q5 <= limit_q4 > accumulator_read ? limit_q4 : accumulator_read;
+      sum_q5   <= $signed({2'b00, accumulator_q4}) + $signed(SUM_W'(step_q4));
+      bound_q5 <= limit_q4 > accumulator_q4 ? limit_q4 : accumulator_q4;
     end else begin
-      sum_q5   <= $signed({2'b00, accumulator_read}) - $signed(SUM_W'(step_q4));
-      bound_q5 <= limit_q4 < accumulator_read ? limit_q4 : accumulator_read;
+      sum_q5   <= $signed({2'b00, accumulator_q4}) - $signed(SUM_W'(step_q4));
+      bound_q5 <= limit_q4 < accumulator_q4 ? limit_q4 : accumulator_q4;
     end
   end
 
@@ -233,8 +230,11 @@ module slk_gain_loop
   always_comb begin
     status.accumulator = accumulator_q;
     status.at_limit = at_limit_q;
+    // Force the codes in reset, since the first reset clock still shows the old
+    // accumulators
     for (int channel = 0; channel < GAIN_CHANNELS; channel++) begin
-      gain_code[channel*CODE_W+:CODE_W] = accumulator_q[channel][ACC_W-1:CODE_FRAC_W];
+      gain_code[channel*CODE_W+:CODE_W] = rst_n ? accumulator_q[channel][ACC_W-1:CODE_FRAC_W]
+          : CODE_RESET;
     end
     // A register cannot tell clock 0 from a reset clock, so rst_n masks the reset ones
     gain_strobe = strobe_q & {GAIN_CHANNELS{rst_n}};

@@ -231,6 +231,9 @@ module slk_gain_loop_checker
   assert property (@(posedge clk) !rst_n |-> gain_strobe == '0)
   else $error("loop: gain_strobe %b in reset", gain_strobe);
 
+  assert property (@(posedge clk) !rst_n |-> gain_code == {GAIN_CHANNELS{CODE_RESET}})
+  else $error("loop: a gain_code is not CODE_RESET in reset");
+
   assert property (@(posedge clk) first |-> gain_strobe == '1)
   else $error("loop: gain_strobe %b in clock 0, all ones expected", gain_strobe);
 

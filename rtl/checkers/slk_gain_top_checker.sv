@@ -16,11 +16,8 @@ module slk_gain_top_checker
 
   localparam logic [GAIN_CHANNELS*CODE_W-1:0] CODES_RESET = {GAIN_CHANNELS{CODE_RESET}};
 
-  // Mark the clock after a reset clock
-  // In the first reset clock no edge has reset the registers yet, so the checks
-  // of registered outputs in reset start with the second.
+  // Mark clock 0
   logic in_reset_q;
-  logic held;
   logic first;
 
   always_ff @(posedge clk) begin
@@ -28,7 +25,6 @@ module slk_gain_top_checker
   end
 
   always_comb begin
-    held  = !rst_n && in_reset_q;
     first = rst_n && in_reset_q;
   end
 
@@ -36,16 +32,16 @@ module slk_gain_top_checker
   assert property (@(posedge clk) !rst_n |-> gain_strobe == '0)
   else $error("top: gain_strobe %b in reset", gain_strobe);
 
-  assert property (@(posedge clk) held |-> !s_axis_tready)
+  assert property (@(posedge clk) !rst_n |-> !s_axis_tready)
   else $error("top: s_axis_tready high in reset");
 
-  assert property (@(posedge clk) held |-> !pready && !pslverr)
+  assert property (@(posedge clk) !rst_n |-> !pready && !pslverr)
   else $error("top: pready %b, pslverr %b in reset", pready, pslverr);
 
-  assert property (@(posedge clk) held |-> !irq)
+  assert property (@(posedge clk) !rst_n |-> !irq)
   else $error("top: irq high in reset");
 
-  assert property (@(posedge clk) held |-> gain_code == CODES_RESET)
+  assert property (@(posedge clk) !rst_n |-> gain_code == CODES_RESET)
   else $error("top: a gain_code is not CODE_RESET in reset");
 
   // Clock 0
