@@ -981,7 +981,7 @@ module slk_gain_tracker_tb;
     largest_batch();
     timeouts();
     random_traffic(next_tick(clock_now) + 30000, 300);
-    random_traffic(clock_now + 30000, 600);
+    random_traffic(next_tick(clock_now) + 20000, 600);
 
     if (full_model.skips == 0 || full_model.guards == 0 || full_model.held == 0
         || full_model.timeouts == 0 || full_model.cancels == 0 || full_model.locks == 0) begin
