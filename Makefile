@@ -37,8 +37,13 @@ GAIN_FILES := $(call list_sources,$(GAIN_LIST))
 GAIN_TOPS := $(if $(filter rtl/slk_gain_top.sv,$(GAIN_FILES)),slk_gain_top)
 
 VERILATOR_LINT := verilator --quiet --lint-only -Wall $(LINT_WAIVERS)
+# Every Verilator build counts lines, branches and cover points, so one run serves both
+# make test and make coverage. The coverage counters keep the integrator's bank write
+# block whole, so Verilator reports a loop through the gate sums' read issue that an
+# uninstrumented build splits apart. The loop settles in one more evaluation pass, so
+# it is waived here.
 VERILATOR_SIM := verilator --binary --timing --assert --timescale 1ns/1ps --x-initial unique --x-assign unique \
-	-j 0 $(LINT_WAIVERS)
+	--coverage-line --coverage-user -Wno-UNOPTFLAT -j 0 $(LINT_WAIVERS)
 SLANG := slang -q -Wextra --allow-toplevel-iface-ports
 ICARUS := iverilog -g2012
 
@@ -118,6 +123,8 @@ check_sources = $(filter-out $(call test_sources,$(1)),$(call uniq,$(call list_s
 test_defines = $($(1)_DEFINES)
 # Icarus image of a test, its own unless the test names a shared one in name_VVP
 icarus_image = $(or $($(1)_VVP),$(BUILD)/test/$(1)/icarus/sim.vvp)
+# Verilator binary of a test, shared by the directed cases of one testbench through name_VBUILD
+verilator_binary = $(if $($(1)_VBUILD),$(BUILD)/vbuild/$($(1)_VBUILD)/obj/sim,$(BUILD)/test/$(1)/verilator/obj/sim)
 verilator_deps = $(MODEL_LIST) $($(1)_FILES) $(call test_checks,$(1)) $(call test_sources,$(1)) \
 	$(call check_sources,$(1)) $(LINT_WAIVERS)
 
@@ -143,13 +150,19 @@ define judge
 	fi
 endef
 
-define sim_rules
-$(BUILD)/test/$(1)/verilator/obj/sim: $(call verilator_deps,$(1))
-	@echo "build: $(1) verilator"
+# Build one Verilator binary
+# $(1) test whose sources are used, $(2) binary
+define verilator_build
+$(2): $(call verilator_deps,$(1))
+	@echo "build: $(or $($(1)_VBUILD),$(1)) verilator"
 	@rm -rf $$(@D) && mkdir -p $$(@D)
 	@$(VERILATOR_SIM) --top-module $($(1)_TOP) -Mdir $$(@D) -o sim $(addprefix -D,$(call test_defines,$(1))) \
 	  -f $(MODEL_LIST) $(call file_args,$($(1)_FILES)) $(call check_sources,$(1)) \
 	  > $$(@D)/build.log 2>&1 || { tail -40 $$(@D)/build.log; exit 1; }
+endef
+
+define sim_rules
+$(if $($(1)_VBUILD),,$(call verilator_build,$(1),$(call verilator_binary,$(1))))
 
 $(if $($(1)_VVP),,$(call icarus_image,$(1))): $(MODEL_LIST) $($(1)_FILES) $(call test_sources,$(1))
 	@echo "build: $(1) icarus"
@@ -184,12 +197,15 @@ run-$(1)-team-$(2): $($(1)_PRE)
 	  2>&1 | tee $$$$dir/run.log || status=$$$$?; \
 	$$(call judge,$$$$dir,$(1) team seed $(2))
 
-run-$(1)-verilator-$(2): $(BUILD)/test/$(1)/verilator/obj/sim $($(1)_PRE)
+# A shared binary is linked into the test's own folder, where a mutant run looks for it
+run-$(1)-verilator-$(2): $(call verilator_binary,$(1)) $($(1)_PRE)
 	@echo "run: $(1) verilator seed $(2)"
+	@$(if $($(1)_VBUILD),mkdir -p $(BUILD)/test/$(1)/verilator/obj && \
+	  ln -sfn $(CURDIR)/$(call verilator_binary,$(1)) $(BUILD)/test/$(1)/verilator/obj/sim;)
 	@dir=$(BUILD)/test/$(1)/verilator/$(2); rm -rf $$$$dir; mkdir -p $$$$dir; status=0; \
-	$(BUILD)/test/$(1)/verilator/obj/sim +verilator+rand+reset+2 +verilator+seed+$(2) \
-	  +verilator+error+limit+$(ERROR_LIMIT) +seed=$(2) $($(1)_ARGS) \
-	  2>&1 | tee $$$$dir/run.log || status=$$$$?; \
+	$(call verilator_binary,$(1)) +verilator+rand+reset+2 +verilator+seed+$(2) \
+	  +verilator+error+limit+$(ERROR_LIMIT) +verilator+coverage+file+$$$$dir/coverage.dat \
+	  +seed=$(2) $($(1)_ARGS) 2>&1 | tee $$$$dir/run.log || status=$$$$?; \
 	$$(call judge,$$$$dir,$(1) verilator seed $(2))
 
 run-$(1)-icarus-$(2): $(call icarus_image,$(1)) $($(1)_PRE)
@@ -200,6 +216,13 @@ run-$(1)-icarus-$(2): $(call icarus_image,$(1)) $($(1)_PRE)
 
 .PHONY: run-$(1)-team-$(2) run-$(1)-verilator-$(2) run-$(1)-icarus-$(2)
 endef
+
+# The directed cases of each testbench top share one Verilator binary
+$(foreach entry,$(TOP_DIRECTED),$(eval top_$(call top_field,$(entry),1)_VBUILD := top))
+$(foreach entry,$(ANALYZER_DIRECTED),$(eval analyzer_$(call top_field,$(entry),1)_VBUILD := analyzer))
+$(foreach entry,$(GAIN_DIRECTED),$(eval gain_$(call top_field,$(entry),1)_VBUILD := gain))
+VBUILDS := $(sort $(foreach name,$(TESTS),$($(name)_VBUILD)))
+$(foreach build,$(VBUILDS),$(eval $(call verilator_build,$(firstword $(foreach name,$(TESTS),$(if $(filter $(build),$($(name)_VBUILD)),$(name)))),$(BUILD)/vbuild/$(build)/obj/sim)))
 
 $(foreach name,$(TESTS),$(eval $(call sim_rules,$(name))))
 
