@@ -17,6 +17,9 @@ module slk_gain_input
 
   localparam int unsigned TOTAL_BEAT_LSB = GAIN_TOTAL_LSB - BEAT_W;
   localparam int unsigned STROBE_DELAY = L_COUNT - 1;
+  localparam int unsigned LOW_W = BOUND_W / 2;
+  localparam int unsigned HIGH_W = BOUND_W - LOW_W;
+  localparam int unsigned FIELD_HIGH_W = ENERGY_W - LOW_W;
 
   typedef enum logic [1:0] {
     FRAME_FIRST,
@@ -25,6 +28,7 @@ module slk_gain_input
   } frame_state_e;
 
   typedef logic signed [BOUND_W-1:0] bound_t;
+  typedef logic signed [HIGH_W-1:0] bound_high_t;
 
   // Framing
   frame_state_e                           frame_state_q;
@@ -39,13 +43,21 @@ module slk_gain_input
   logic                                   selected;
   logic signed       [      ENERGY_W-1:0] peak;
   logic              [  HALF_WIDTH_W-1:0] half_width;
+  logic              [         LOW_W-1:0] lower_low;
+  logic                                   lower_borrow;
+  logic              [         LOW_W-1:0] upper_low;
+  logic                                   upper_carry;
 
-  // Stage 1: window bounds
+  // Stage 1: high halves of the window bounds
   logic                                   s1_selected_q;
   logic              [GAIN_CHANNEL_W-1:0] s1_channel_q;
   logic signed       [      ENERGY_W-1:0] s1_energy_q;
   logic signed       [      ENERGY_W-1:0] s1_peak_q;
-  logic              [  HALF_WIDTH_W-1:0] s1_half_width_q;
+  logic              [  FIELD_HIGH_W-1:0] s1_half_width_high_q;
+  logic              [         LOW_W-1:0] s1_lower_low_q;
+  logic                                   s1_lower_borrow_q;
+  logic              [         LOW_W-1:0] s1_upper_low_q;
+  logic                                   s1_upper_carry_q;
 
   // Stage 2: compares
   logic                                   s2_selected_q;
@@ -114,6 +126,12 @@ module slk_gain_input
     half_width = settings.channel_settings[first_channel_q].half_width;
   end
 
+  // Form the low halves of both bounds
+  always_comb begin
+    {lower_borrow, lower_low} = {1'b0, peak[LOW_W-1:0]} - {1'b0, half_width[LOW_W-1:0]};
+    {upper_carry, upper_low} = {1'b0, peak[LOW_W-1:0]} + {1'b0, half_width[LOW_W-1:0]};
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s1_selected_q <= 1'b0;
@@ -126,10 +144,14 @@ module slk_gain_input
     s1_channel_q <= first_channel_q;
     s1_energy_q <= s_axis_tdata[TOTAL_BEAT_LSB+:ENERGY_W];
     s1_peak_q <= peak;
-    s1_half_width_q <= half_width;
+    s1_half_width_high_q <= half_width[HALF_WIDTH_W-1:LOW_W];
+    s1_lower_low_q <= lower_low;
+    s1_lower_borrow_q <= lower_borrow;
+    s1_upper_low_q <= upper_low;
+    s1_upper_carry_q <= upper_carry;
   end
 
-  // Form both bounds exactly
+  // Finish both bounds exactly with the high halves
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s2_selected_q <= 1'b0;
@@ -142,8 +164,16 @@ module slk_gain_input
     s2_channel_q <= s1_channel_q;
     s2_energy_q <= BOUND_W'(s1_energy_q);
     s2_peak_q <= BOUND_W'(s1_peak_q);
-    s2_lower_q <= BOUND_W'(s1_peak_q) - bound_t'({2'b00, s1_half_width_q});
-    s2_upper_q <= BOUND_W'(s1_peak_q) + bound_t'({2'b00, s1_half_width_q});
+    s2_lower_q <= {
+      bound_high_t'($signed(s1_peak_q[ENERGY_W-1:LOW_W])) - bound_high_t'({2'b00, s1_half_width_high_q})
+          - bound_high_t'({1'b0, s1_lower_borrow_q}),
+      s1_lower_low_q
+    };
+    s2_upper_q <= {
+      bound_high_t'($signed(s1_peak_q[ENERGY_W-1:LOW_W])) + bound_high_t'({2'b00, s1_half_width_high_q})
+          + bound_high_t'({1'b0, s1_upper_carry_q}),
+      s1_upper_low_q
+    };
   end
 
   // Compare the energy with the bounds

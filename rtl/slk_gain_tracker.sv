@@ -77,9 +77,6 @@ module slk_gain_tracker
   logic                  [   GAIN_CHANNEL_W-1:0]                        update_channel_q;
   slk_gain_imbalance_t                                                  update_imbalance_q;
   slk_gain_imbalance_t                                                  send_imbalance;
-  slk_gain_track_state_t [    GAIN_CHANNELS-1:0]                        status_state_q;
-  slk_gain_counts_t      [    GAIN_CHANNELS-1:0]                        status_counts_q;
-  slk_gain_counts_t      [    GAIN_CHANNELS-1:0]                        status_last_q;
 
   // Count the tick clocks
   always_ff @(posedge clk) begin
@@ -256,23 +253,10 @@ module slk_gain_tracker
   assign update.channel = update_channel_q;
   assign update.imbalance = update_imbalance_q;
 
-  // Show the channels L_COUNT clocks after the record time
-  // The channels count their batches a clock late, so BATCHES skips this register.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      status_state_q <= '0;
-      status_counts_q <= '0;
-      status_last_q <= '0;
-    end else begin
-      status_state_q <= state;
-      status_counts_q <= counts;
-      status_last_q <= last;
-    end
-  end
-
-  assign status.state = status_state_q;
-  assign status.last = status_last_q;
-  assign status.counts = status_counts_q;
+  // Show the channels
+  assign status.state = state;
+  assign status.last = last;
+  assign status.counts = counts;
   assign status.batches = batches;
 
 endmodule

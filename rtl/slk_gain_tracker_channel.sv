@@ -88,18 +88,18 @@ module slk_gain_tracker_channel
   logic                                           positive;
   logic                                           same_sign;
   logic                                           acting;
-  logic                   [        TIMEOUT_W-1:0] ticks_base;
 
   // Judge the record and the tick
-  // Records of one channel are at least two clocks apart and a batch never ends
-  // with its first record, so the lock and run tests read the stored batch directly.
+  // A channel that does not track holds zero counts and ticks, so a start needs no
+  // clear of them. Records of one channel are at least two clocks apart and a batch
+  // never ends with its first record, so every test reads the stored batch directly.
   always_comb begin
     starting = tracking && !tracking_q;
     stopping = !tracking && tracking_q;
-    skip = hit && !code_write && (settling_q || (settle_pending_q && settle_long));
+    skip = hit && !code_write && settling_q;
     windowed = hit && !skip && side != SIDE_OUT;
     to_left = side == SIDE_LEFT;
-    batch_end = windowed && !starting && total_q == batch_last;
+    batch_end = windowed && total_q == batch_last;
 
     in_deadband = to_left
         ? lock_bound_t'(imbalance_q) >= lock_left_low && lock_bound_t'(imbalance_q) <= lock_left_high
@@ -111,8 +111,7 @@ module slk_gain_tracker_channel
     send = acting && !lost;
     batch_imbalance = to_left ? imbalance_q - 1'b1 : imbalance_q + 1'b1;
 
-    ticks_base = starting ? '0 : ticks_q;
-    timeout = tick && tracking && !batch_end && timeout_on && ticks_base == timeout_last;
+    timeout = tick && tracking && !batch_end && timeout_on && ticks_q == timeout_last;
     settle_start = code_write || send;
   end
 
@@ -128,10 +127,10 @@ module slk_gain_tracker_channel
     guard_next = guard_q;
     timed_out_next = timed_out_q;
     locked_next = locked_q;
-    ticks_next = ticks_base;
+    ticks_next = ticks_q;
 
     // Start or stop tracking
-    if (starting || stopping) begin
+    if (stopping) begin
       left_next = '0;
       right_next = '0;
       total_next = '0;
@@ -146,13 +145,12 @@ module slk_gain_tracker_channel
 
     // Count the record on its side
     if (windowed) begin
-      total_next = total_next + 1'b1;
+      total_next = total_q + 1'b1;
+      imbalance_next = batch_imbalance;
       if (to_left) begin
-        left_next = left_next + 1'b1;
-        imbalance_next = imbalance_next - 1'b1;
+        left_next = left_q + 1'b1;
       end else begin
-        right_next = right_next + 1'b1;
-        imbalance_next = imbalance_next + 1'b1;
+        right_next = right_q + 1'b1;
       end
     end
 
@@ -197,7 +195,7 @@ module slk_gain_tracker_channel
       timed_out_next = 1'b1;
       ticks_next = '0;
     end else if (tick && !batch_end) begin
-      ticks_next = ticks_base + 1'b1;
+      ticks_next = ticks_q + 1'b1;
     end
   end
 
@@ -233,7 +231,7 @@ module slk_gain_tracker_channel
 
   // Count the batch one clock later
   // The count is shown straight from this register, so it reaches the status in the
-  // same clock as the state that passes through the status register.
+  // same clock as the rest of the shown state.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       batch_done_q <= 1'b0;
@@ -276,21 +274,27 @@ module slk_gain_tracker_channel
     end
   end
 
-  // Show the channel after the record time
-  always_comb begin
-    state = '0;
-    state.tracking = tracking_q;
-    state.settling = settling_shown_q;
-    state.locked = locked_q;
-    state.no_peak = guard_q || timed_out_q;
-    state.guard = guard_q;
-    state.run_sign = run_sign_q;
-    state.run = run_q;
-    state.ticks = ticks_q;
-    counts.left = left_q;
-    counts.right = right_q;
-    last = last_q;
-    batches = batches_q;
+  // Show the channel L_COUNT clocks after the record time
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= '0;
+      counts <= '0;
+      last <= '0;
+    end else begin
+      state.tracking <= tracking_q;
+      state.settling <= settling_shown_q;
+      state.locked <= locked_q;
+      state.no_peak <= guard_q || timed_out_q;
+      state.guard <= guard_q;
+      state.run_sign <= run_sign_q;
+      state.run <= run_q;
+      state.ticks <= ticks_q;
+      counts.left <= left_q;
+      counts.right <= right_q;
+      last <= last_q;
+    end
   end
+
+  assign batches = batches_q;
 
 endmodule
