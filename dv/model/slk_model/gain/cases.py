@@ -834,7 +834,8 @@ def code_after_track_clear(seed=1):
     test.channel(0, peak=peak, half_width=half_width)
     start(test, track=0x8001, batch_log2=4, loop_gain=200, loop_shift=0, settle=40)
     clock = test.clock + 8
-    for offset, code in ((0, 0x7000), (1, 0x9000), (3, 0x8000), (spec.L_UPDATE - 2, 0x8100), (spec.L_UPDATE, 0x8200)):
+    for offset, code, meet in ((0, 0x7000, 0), (1, 0x9000, -1), (3, 0x8000, 1), (spec.L_UPDATE - 2, 0x8100, 0),
+                               (spec.L_UPDATE, 0x8200, -1)):
         clocks = test.batch(15, peak, half_width, 1, 15, start=clock, busy=0.8, longest=3)
         end = clocks[-1]
         other = test.batch(0, peak, half_width, 15, 1, start=end + 1, busy=1.0)[-1]
@@ -842,8 +843,8 @@ def code_after_track_clear(seed=1):
         test.write(address(15, spec.CODE), code, intent="ok")
         test.read(address(15, spec.CODE))
 
-        # Another code write whose strobe meets channel 0's update
-        test.write_ready_at(other + spec.L_UPDATE - 1, address(15, spec.CODE), code + 1, intent="ok")
+        # Another code write whose strobe meets channel 0's update, or comes a clock before or after it
+        test.write_ready_at(other + spec.L_UPDATE - 1 + meet, address(15, spec.CODE), code + 1, intent="ok")
         test.read(address(15, spec.CODE))
         test.read(address(0, spec.CODE))
         test.read(address(15, spec.STATE))
