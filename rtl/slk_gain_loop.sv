@@ -19,9 +19,12 @@ module slk_gain_loop
   // than the signed imbalance.
   localparam int unsigned MAGNITUDE_W = IMBALANCE_W - 1;
   localparam int unsigned SUM_W = ACC_W + 2;
+  localparam int unsigned BYTE_W = 8;
+  localparam int unsigned PARTIAL_W = BYTE_W + LOOP_GAIN_W;
   localparam slk_gain_acc_t ACC_RESET = {CODE_RESET, CODE_FRAC_W'(0)};
 
-  if (PRODUCT_W != MAGNITUDE_W + LOOP_GAIN_W || PRODUCT_W != MAX_STEP_W) begin : gen_bad_widths
+  if (PRODUCT_W != MAGNITUDE_W + LOOP_GAIN_W || PRODUCT_W != MAX_STEP_W
+      || MAGNITUDE_W != 2 * BYTE_W) begin : gen_bad_widths
     $fatal(1, "slk_gain_loop: step widths do not match the product");
   end
 
@@ -52,11 +55,12 @@ module slk_gain_loop
         : MAGNITUDE_W'(update.imbalance);
   end
 
-  // Multiply by the loop gain
+  // Multiply each byte of the magnitude by the loop gain
   logic                     valid_q2;
   channel_t                 channel_q2;
   logic                     negative_q2;
-  logic     [PRODUCT_W-1:0] product_q2;
+  logic     [PARTIAL_W-1:0] low_product_q2;
+  logic     [PARTIAL_W-1:0] high_product_q2;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -67,12 +71,16 @@ module slk_gain_loop
   end
 
   always_ff @(posedge clk) begin
-    channel_q2  <= channel_q1;
+    channel_q2 <= channel_q1;
     negative_q2 <= negative_q1;
-    product_q2  <= PRODUCT_W'(magnitude_q1) * PRODUCT_W'(settings.global_settings.loop_gain);
+    low_product_q2 <= PARTIAL_W'(magnitude_q1[BYTE_W-1:0])
+        * PARTIAL_W'(settings.global_settings.loop_gain);
+    high_product_q2 <= PARTIAL_W'(magnitude_q1[MAGNITUDE_W-1:BYTE_W])
+        * PARTIAL_W'(settings.global_settings.loop_gain);
   end
 
-  // Shift toward zero
+  // Add the partial products and shift toward zero
+  logic     [PRODUCT_W-1:0] product;
   logic                     valid_q3;
   channel_t                 channel_q3;
   logic                     negative_q3;
@@ -86,10 +94,14 @@ module slk_gain_loop
     end
   end
 
+  always_comb begin
+    product = {high_product_q2, BYTE_W'(0)} + PRODUCT_W'(low_product_q2);
+  end
+
   always_ff @(posedge clk) begin
     channel_q3  <= channel_q2;
     negative_q3 <= negative_q2;
-    shifted_q3  <= product_q2 >> settings.global_settings.loop_shift;
+    shifted_q3  <= product >> settings.global_settings.loop_shift;
   end
 
   // Limit the step, pick the code limit it moves toward and read the accumulator
