@@ -39,6 +39,7 @@ module slk_tb_sequencer #(
   localparam int OP_READY = 6;
   localparam int OP_RESET = 7;
   localparam int OP_END = 8;
+  localparam int OP_SYNC_AFTER = 9;
 
   localparam int MAX_TOKENS = MAX_ARGS + 2;
   localparam int unsigned ACCESS_CLOCKS = 4;
@@ -56,6 +57,7 @@ module slk_tb_sequencer #(
   int          reset_left;
   longint      now_clock;
   longint      free_clock;
+  longint      sync_clock;
 
   // Character classes
   function automatic bit is_space(input byte character);
@@ -117,7 +119,7 @@ module slk_tb_sequencer #(
       OP_R: return "R";
       OP_RE: return "RE";
       OP_RL: return "RL";
-      OP_SYNC: return "SYNC";
+      OP_SYNC, OP_SYNC_AFTER: return "SYNC";
       OP_READY: return "READY";
       OP_RESET: return "RESET";
       default: return "END";
@@ -137,7 +139,7 @@ module slk_tb_sequencer #(
   function automatic int args_high(input int op);
     case (op)
       OP_W, OP_WE, OP_R: return 3;
-      OP_RE, OP_RL, OP_READY, OP_RESET: return 1;
+      OP_RE, OP_RL, OP_READY, OP_RESET, OP_SYNC: return 1;
       default: return 0;
     endcase
   endfunction
@@ -220,6 +222,9 @@ module slk_tb_sequencer #(
         continue;
       end
       command_clock[command_count] = number;
+
+      // SYNC with a delay leaves the command slot free
+      if (op == OP_SYNC && token_count == 3) op = OP_SYNC_AFTER;
       command_op[command_count] = op;
       command_line[command_count] = line_number;
       command_arg[command_count][0] = 0;
@@ -273,7 +278,7 @@ module slk_tb_sequencer #(
       OP_W, OP_WE: return $sformatf("%s 0x%0h 0x%0h 0x%0h", op_name(op), first, second, third);
       OP_R: return $sformatf("R 0x%0h 0x%0h 0x%0h", first, second, third);
       OP_RE, OP_RL: return $sformatf("%s 0x%0h", op_name(op), first);
-      OP_READY, OP_RESET: return $sformatf("%s %0d", op_name(op), first);
+      OP_READY, OP_RESET, OP_SYNC_AFTER: return $sformatf("%s %0d", op_name(op), first);
       default: return op_name(op);
     endcase
   endfunction
@@ -299,6 +304,14 @@ module slk_tb_sequencer #(
         sync_start <= 1'b1;
         free_clock = now_clock + 8;
       end
+      OP_SYNC_AFTER: begin
+        if (sync_clock >= 0) begin
+          parse_error(COMMAND_FILE, command_line[next_command], "SYNC while another is pending");
+        end
+        if (command_arg[next_command][0] == 0) sync_start <= 1'b1;
+        else sync_clock = now_clock + command_arg[next_command][0];
+        free_clock = now_clock + 1;
+      end
       OP_READY: begin
         ready_percent <= command_arg[next_command][0] > 100 ? 8'd100 : 8'(command_arg[next_command][0]);
         free_clock = now_clock + 1;
@@ -308,6 +321,7 @@ module slk_tb_sequencer #(
         rst_n <= 1'b0;
         reset_left = command_arg[next_command][0] < 1 ? 1 : int'(command_arg[next_command][0]);
         free_clock = 0;
+        sync_clock = -1;
       end
       default: ended <= 1'b1;
     endcase
@@ -337,6 +351,7 @@ module slk_tb_sequencer #(
     next_command = 0;
     now_clock = 0;
     free_clock = 0;
+    sync_clock = -1;
 
     if (!$value$plusargs("case=%s", case_dir)) case_dir = ".";
     if (!$value$plusargs("reset_clocks=%d", reset_clocks)) reset_clocks = 16;
@@ -365,6 +380,12 @@ module slk_tb_sequencer #(
       now_clock++;
       clock_index <= now_clock;
       dispatch();
+
+      // Delayed sync pulse
+      if (sync_clock >= 0 && now_clock == sync_clock) begin
+        sync_start <= 1'b1;
+        sync_clock = -1;
+      end
     end
   end
   // verilator lint_on BLKSEQ

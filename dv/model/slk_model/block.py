@@ -53,7 +53,7 @@ class Schedule:
             if op in ("W", "WE", "R", "RE", "RL"):
                 clock = start + 4
             elif op == "SYNC":
-                clock = start + 8
+                clock = start + (1 if args else 8)
             elif op == "READY":
                 clock = start + 1
             elif op == "END":
@@ -295,7 +295,7 @@ class BlockModel:
             elif op in ("R", "RE", "RL"):
                 reads.append((start, op, args, line))
             elif op == "SYNC":
-                syncs.append(start)
+                syncs.append(start + (args[0] if args else 0))
             elif op == "READY":
                 readies.append((start, args[0]))
             elif op == "END":
@@ -358,11 +358,16 @@ class BlockModel:
                 else:
                     in_flight.append((trigger["onset"], trigger["reference"] + spec.L_REL + 64))
 
-        # A running channel counts as in flight, as every sample may start an arm
+        # A running channel counts as in flight, as every sample may start an arm, and so does
+        # its first clock after RUN or ENABLE clears. The first clock with RUN = 0 is in flight
+        # whatever ENABLE is, because the last sample that could arm is then still in the
+        # conditioner's input register.
         running = segment.run & (segment.enable != 0).any(axis=0)
         edges = np.flatnonzero(np.diff(np.concatenate(([0], running.astype(np.int8), [0]))))
         for low, high in zip(edges[0::2], edges[1::2] - 1):
-            in_flight.append((int(low), int(high)))
+            in_flight.append((int(low), min(int(high) + 1, segment.length - 1)))
+        for fall in np.flatnonzero(segment.run[:-1] & ~segment.run[1:]) + 1:
+            in_flight.append((int(fall), int(fall)))
         in_flight.sort()
         segment.in_flight = in_flight
         loads = []

@@ -93,8 +93,12 @@ class CommandWriter:
     def read_log(self, address):
         self._emit(f"RL 0x{address:04x}", 4)
 
-    def sync(self):
-        self._emit("SYNC", 8)
+    def sync(self, delay=None):
+        """Plain SYNC holds the command slot for 8 clocks; SYNC n starts the pulse n clocks later."""
+        if delay is None:
+            self._emit("SYNC", 8)
+        else:
+            self._emit(f"SYNC {delay}", 1)
 
     def ready(self, percent):
         self._emit(f"READY {percent}", 1)

@@ -7,6 +7,7 @@ import unittest
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
 
+from slk_model import block  # noqa: E402
 from slk_model import channel  # noqa: E402
 from slk_model import files  # noqa: E402
 from slk_model import generator  # noqa: E402
@@ -288,6 +289,73 @@ class FormatTest(unittest.TestCase):
         self.assertEqual(writer.lines[1].split()[0], "14")
         self.assertEqual(writer.lines[2].split()[0], "18")
         self.assertEqual(writer.lines[3].split()[0], "26")
+
+    def test_delayed_sync_frees_the_slot(self):
+        writer = files.CommandWriter()
+        writer.at(10).sync(3)
+        writer.write(0x8, 0)
+        writer.end()
+        self.assertEqual(writer.lines[0], "10 SYNC 3")
+        self.assertEqual(writer.lines[1].split()[0], "11")
+        commands = [(10, "SYNC", [3], 1), (10, "W", [0x8, 0], 2), (0, "END", [], 3)]
+        schedule = block.Schedule(commands)
+        self.assertEqual([action[0] for action in schedule.segments[0]], [10, 11, 15])
+
+
+class SyncAtRunFallTest(unittest.TestCase):
+    def decide(self, offset, pulse_at=None):
+        """Outcome of a sync decided offset clocks after the last clock with RUN = 1."""
+        writer = files.CommandWriter()
+        writer.at(4).write(spec.REG_ENABLE, 1)
+        writer.write(spec.REG_COMMAND, spec.COMMAND_SYNC_ARM)
+        writer.write(spec.REG_SYNC_VALUE_LO, 0x1000)
+        writer.write(spec.REG_CONTROL, 1)
+
+        # The write issued in clock s clears RUN from s + 4, and t0 = issue + delay
+        stop = 1000
+        last_run = stop + 3
+        writer.at(stop - 1).sync(last_run + offset - 2 - (stop - 1))
+        writer.write(spec.REG_CONTROL, 0)
+        writer.at(1600).end()
+        length = 1700
+        lane = generator.Lane(length, noise=0.0)
+        if pulse_at is not None:
+            lane.add_pulse(pulse_at, 3000, generator.GAMMA)
+        data, valid, over = lane.quantize()
+        path = os.path.join(self.folder, "cmds.txt")
+        writer.save(path)
+        model = block.BlockModel(data[None, :], valid[None, :], over[None, :], files.read_commands(path),
+                                 channels=1, verbose=False)
+        self.model = model.run()
+        segment = model.segments[0]
+        self.assertEqual(segment.syncs, [last_run + offset - 2])
+        self.assertFalse(segment.run[last_run + 1] or not segment.run[last_run])
+        return segment
+
+    def setUp(self):
+        self.temporary = tempfile.TemporaryDirectory()
+        self.folder = self.temporary.name
+
+    def tearDown(self):
+        self.temporary.cleanup()
+
+    def test_last_run_clock_misses(self):
+        self.assertEqual(self.decide(0).sync_events[0][1], "missed")
+
+    def test_first_stopped_clock_misses(self):
+        self.assertEqual(self.decide(1).sync_events[0][1], "missed")
+
+    def test_second_stopped_clock_loads(self):
+        segment = self.decide(2)
+        self.assertEqual(segment.sync_events[0][1], "loaded")
+        self.assertEqual(segment.loads, [(1003, 0x1000)])
+        self.assertEqual(self.model.now(segment, 1003 + 2), 1005)
+        self.assertEqual(self.model.now(segment, 1003 + 3), 0x1003)
+
+    def test_arm_on_last_run_sample_misses(self):
+        segment = self.decide(2, pulse_at=1003.4)
+        self.assertEqual([trigger["onset"] for trigger in segment.models[0].triggers], [1003])
+        self.assertEqual(segment.sync_events[0][1], "missed")
 
 
 class GeneratorTest(unittest.TestCase):
