@@ -55,6 +55,15 @@ module slk_gain_loop
         : MAGNITUDE_W'(update.imbalance);
   end
 
+  // Copy the loop gain next to the multiplier
+  // The setting changes only while the engine is disabled, which cancels every
+  // update, so the copy one clock behind always holds the value in force.
+  logic     [LOOP_GAIN_W-1:0] loop_gain_q;
+
+  always_ff @(posedge clk) begin
+    loop_gain_q <= settings.global_settings.loop_gain;
+  end
+
   // Multiply each byte of the magnitude by the loop gain
   logic                     valid_q2;
   channel_t                 channel_q2;
@@ -73,10 +82,8 @@ module slk_gain_loop
   always_ff @(posedge clk) begin
     channel_q2 <= channel_q1;
     negative_q2 <= negative_q1;
-    low_product_q2 <= PARTIAL_W'(magnitude_q1[BYTE_W-1:0])
-        * PARTIAL_W'(settings.global_settings.loop_gain);
-    high_product_q2 <= PARTIAL_W'(magnitude_q1[MAGNITUDE_W-1:BYTE_W])
-        * PARTIAL_W'(settings.global_settings.loop_gain);
+    low_product_q2 <= PARTIAL_W'(magnitude_q1[BYTE_W-1:0]) * PARTIAL_W'(loop_gain_q);
+    high_product_q2 <= PARTIAL_W'(magnitude_q1[MAGNITUDE_W-1:BYTE_W]) * PARTIAL_W'(loop_gain_q);
   end
 
   // Add the partial products and shift toward zero
