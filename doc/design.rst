@@ -389,3 +389,204 @@ Analyzer RAMs
 The RAMs are reached only through ``slk_ram_sp`` and ``slk_ram_1r1w``. The
 histogram bins start with unknown contents and are zeroed by the clear
 sweep, which the registers hold for ``CLEAR_CLOCKS`` (256) clocks.
+
+Gain-stabilization engine
+-------------------------
+
+The gain engine has its own top level, ``slk_gain_top``, with flat ports and
+no RAM macro. Its widths, register offsets and latency constants are in
+``slk_gain_pkg``, and it shares only the record layout with the
+discriminator. The units talk through ``slk_gain_config_if`` (the settings,
+``tracking`` and host code writes from the registers), ``slk_gain_hit_if``
+(one selected record and its side), ``slk_gain_update_if`` (one acting batch
+and its imbalance), ``slk_gain_count_if`` (counter strobes and sticky events)
+and ``slk_gain_status_if`` (the channel state, counts and accumulators that
+the registers read). Each unit's port for the settings is named
+``settings``, because ``config`` is a keyword of the language.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Contents
+   * - Input
+     - ``slk_gain_input``
+     - framing, selection, exact window compare, record counter strobes
+   * - Tracker
+     - ``slk_gain_tracker``, ``slk_gain_tracker_channel``
+     - event alignment, shared tick, 16 channel instances with counts,
+       batch end, deadband, run guard, settle and timer
+   * - Loop
+     - ``slk_gain_loop``
+     - one update pipeline, accumulators, ``gain_code`` and ``gain_strobe``
+   * - Registers
+     - ``slk_gain_registers``, ``slk_gain_counters``
+     - APB4 slave, settings and write rules, status and interrupt, ten
+       64-bit counters
+
+Gain input
+~~~~~~~~~~
+
+``slk_gain_input`` frames the beats with the analyzer's rules and holds the
+channel, class and flags of each first beat. In the record's own clock
+*t*\ :sub:`r` it selects the record with the settings of that clock and
+reads the channel's ``PEAK`` and ``HALF_WIDTH``. The window compare then runs
+in three stages and the hit leaves a register in *t*\ :sub:`r` + ``L_HIT``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock
+     - Work
+   * - *t*\ :sub:`r`
+     - selection, 16-way read of *P* and *H*, low 17 bits of *P* - *H* and
+       *P* + *H* with their borrow and carry
+   * - *t*\ :sub:`r` + 1
+     - high 17 bits of both bounds, so each bound is exact on 34 signed bits
+   * - *t*\ :sub:`r` + 2
+     - *E* compared with *P* - *H*, *P* and *P* + *H*, side chosen
+   * - *t*\ :sub:`r` + 3
+     - hit to the tracker
+
+``s_axis_tready`` is ``rst_n`` itself, as in the analyzer, because it must be
+high in clock 0 and a register behind the synchronous reset is still low
+then. The counter strobes for ``RECORDS``, ``SELECTED`` and
+``FRAME_ERRORS`` pass through a delay line to *t* + ``L_COUNT`` - 1.
+
+Gain tracker
+~~~~~~~~~~~~
+
+``slk_gain_tracker`` delays the live ``tracking``, the host code write and
+its own tick by ``L_HIT`` + 1 clocks and registers the hit once, so that all
+events of record time *τ* reach the channels together in clock *τ* + 4. Each
+of the 16 channels is an instance of ``slk_gain_tracker_channel`` with its own
+decision logic, so no channel select lies in the recurrence. A channel
+applies the events of one record time in one clock, in the order of the
+specification: stop (a start needs no clear, because a channel that does not
+track holds zero counts and ticks), the code write's settle, the record,
+then the tick. Its counter strobes and the update leave registers in
+*τ* + 5, and the update is gated there with the live ``tracking`` of the
+channel, having already been checked against clocks *τ* + 1 to *τ* + 4. The
+shown state passes through one more register per channel and reaches the
+registers in *τ* + ``L_COUNT``. ``BATCHES`` is counted a clock after the batch
+end from a registered flag, so it skips that register and keeps its 32-bit
+increment out of the decision.
+
+Records of one channel are at least two clocks apart, so the state written
+at the end of clock *τ* + 4 is read by the channel's next record in *τ* + 6
+at the earliest. Everything the decision needs is held ready in registers:
+the count *L* + *R* compared with 2\ :sup:`B` - 1, the imbalance *e* compared
+with four deadband bounds prepared from ``DEADBAND`` (one pair for a last
+record on each side), and ``RUN`` compared with ``RUN_LIMIT`` - 1. The
+settle is a down counter per channel that holds, for the next record time,
+the clocks still to be skipped, with a registered flag that says whether it
+is nonzero. A code write loads ``SETTLE`` - 1 at once. A batch end that sends
+an update sets a pending bit, and the counter loads ``SETTLE`` - 2 one clock
+later, which keeps the batch decision off the 32-bit counter. No record of
+the channel can arrive in that clock, and ``SETTLING`` is formed from the
+pending bit meanwhile. A record is skipped when the flag is set, so with
+``SETTLE`` = 0, 1 or 2 a record two clocks after a batch end is counted and
+with ``SETTLE`` = 3 it is skipped. The counter runs whether or not the
+channel tracks, so a code write's settle started before ``TRACK`` is set
+still applies.
+
+Gain loop
+~~~~~~~~~
+
+One pipeline in ``slk_gain_loop`` serves all 16 channels. It takes an update
+from the tracker in clock *t*\ :sub:`b` + ``L_TRACK`` and writes the new
+accumulator at the end of clock *t*\ :sub:`b` + ``L_UPDATE`` - 1, so the
+code, ``AT_LIMIT`` and the strobe show in *t*\ :sub:`b` + ``L_UPDATE``. An
+update can enter in every clock and the pipeline never stalls, although
+updates arrive at most one every two clocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock
+     - Work
+   * - *t*\ :sub:`b` + 5
+     - magnitude and sign of *e*
+   * - *t*\ :sub:`b` + 6
+     - each byte of \|\ *e*\ \| times ``LOOP_GAIN``, two 8 by 8 products,
+       from a copy of ``LOOP_GAIN`` kept beside the multiplier
+   * - *t*\ :sub:`b` + 7
+     - sum of the two products, shift right by ``LOOP_SHIFT``
+   * - *t*\ :sub:`b` + 8
+     - limit to ``MAX_STEP``, direction from the sign and ``POLARITY``,
+       ``CODE_MIN`` or ``CODE_MAX`` of the channel in that direction, read
+       of the channel's accumulator *A*
+   * - *t*\ :sub:`b` + 9
+     - *A* + *d* on 26 signed bits, the limit widened to hold *A*
+   * - *t*\ :sub:`b` + 10
+     - clamp to the widened limit
+   * - *t*\ :sub:`b` + 11
+     - last tracking check, integer part compared, write, ``UPDATES`` and
+       ``LIMIT`` strobes
+
+The step is formed on the magnitude and the sign is applied afterwards, so
+the shift rounds toward zero for either sign. Because a step moves the code
+in one direction only, the clamp needs one bound, ``CODE_MAX`` widened to
+*A* for a step up and ``CODE_MIN`` widened to *A* for a step down.
+
+The accumulator is read three clocks before the write with no bypass, in a
+stage of its own because the 16-way select and the add together do not fit
+one clock. This is safe because the batch ends of one channel are at least
+32 clocks apart and a host write of ``CODE`` cancels the update of its
+channel, and the loop's checker asserts both. The checker also asserts that the loop settings and
+the channel's limits hold still while the channel's update is in the
+pipeline, since they are read in different stages.
+
+Every stage carries a valid bit that is cleared when the channel's
+``tracking`` is 0 in that clock, and the write is enabled only if the
+channel still tracks in the write clock. The tracker checks the clocks from
+*t*\ :sub:`b` + 1 to *t*\ :sub:`b` + ``L_TRACK``, so together they cover
+every clock of the cancellation window. A cancelled update leaves the
+accumulator, ``AT_LIMIT`` and the counters untouched. A host write of
+``CODE`` loads the accumulator with a zero fraction in the clock after its
+``pready``, clears ``AT_LIMIT`` and pulses the strobe.
+
+Reset sets every accumulator to ``CODE_RESET`` and the strobe register to
+all ones, so every strobe is high in clock 0. A register holds its reset
+value in every reset clock as well as in clock 0, so the strobe output is
+the register ANDed with ``rst_n`` to keep it low while reset is asserted.
+The code outputs are likewise forced to ``CODE_RESET`` while ``rst_n`` is
+low, because in the first reset clock the accumulators still hold their
+old values.
+
+Registers and counters
+~~~~~~~~~~~~~~~~~~~~~~
+
+The APB slave (``slk_gain_registers``) decodes the address in the first
+access clock into a target (global page, counter or channel block), a word
+slot, a channel and a counter index, all held in flops together with the
+access error. In the same clock it takes the addressed channel's ``TRACK``
+bit, ``CODE_MIN``, ``CODE_MAX`` and present code into flops. These values
+cannot change before the access completes, because settings and ``TRACK``
+change only by writes, and a channel's code stands still while its ``TRACK``
+bit is 0 (clearing the bit cancels any update before the next access can
+start). In the second clock the read word is selected from the global words,
+the counter bank or the 16 channel blocks by the registered slot and channel,
+and goes into the ``prdata`` flop. No address decode remains on this path.
+
+A write is judged in the second clock as well. The enabled bytes of
+``pwdata`` (every byte when ``pstrb`` is 0) are merged into the code or limit
+taken in the first clock and compared with the limits, and the global
+settings are refused while ``ENABLE`` is 1. ``pslverr`` and the commit strobe
+come from flops, so the write lands at the end of the ``pready`` clock. The
+stored words take the enabled bytes directly, each channel block merging into
+its own flops, and ``BATCH_LOG2`` is clamped to 4 on the way in. An accepted
+``CODE`` write with at least one byte enabled raises ``code_write`` in the
+``pready`` clock with the merged code from a flop. ``tracking`` is its own
+flop, loaded with ``TRACK`` and ``ENABLE`` as they will stand after the write.
+The sticky bits take their events in the clock the strobes arrive, an event
+winning over a write of one, and ``irq`` is a flop of the masked sticky bits.
+
+The ten 64-bit counters of ``slk_gain_counters`` are each two 32-bit halves
+with a carry flop between them, because a 64-bit add does not fit the clock.
+Every increment is added at the end of the clock of its strobe, up to 16 for
+``TIMEOUTS``. A read of a low word copies the high half and the pending carry
+into the shared holding register, and the carry is added to the holding
+register in the next clock. A high read, which comes at least three clocks
+later, then returns the holding register with no adder in the read path.
