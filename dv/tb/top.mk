@@ -25,6 +25,7 @@ TOP_DIRECTED := \
 	loss_burst:1:team:60000 \
 	local_level:1:team:60000 \
 	sync_mid_run:1:team:100000 \
+	sync_run_fall:1,2:team,verilator:60000 \
 	pileup_shapes:1:team:60000 \
 	polarity_live:1:team:60000 \
 	slow_tail_rate:1:team:80000 \

@@ -53,6 +53,13 @@ class Case:
         self.cmds = files.CommandWriter()
         self.meta = {"name": name, "seed": seed, "length": length}
         self.length = length
+        self.words = None
+
+    def lane_words(self):
+        """Quantized lanes, drawn once because every draw adds fresh noise."""
+        if self.words is None:
+            self.words = self.stim.lanes_words()
+        return self.words
 
     # Setup steps
     def configure(self, channel, config):
@@ -108,7 +115,7 @@ class Case:
 
     def save(self, outdir):
         os.makedirs(outdir, exist_ok=True)
-        data, valid, over = self.stim.lanes_words()
+        data, valid, over = self.lane_words()
         files.write_stim(os.path.join(outdir, "stim.hex"), data, valid, over)
         self.cmds.save(os.path.join(outdir, "cmds.txt"))
         files.write_truth(os.path.join(outdir, "truth.json"), self.stim.truth())
@@ -859,6 +866,102 @@ def case_sync_mid_run(seed):
     return case
 
 
+def case_sync_run_fall(seed):
+    length = 28000
+    case = Case("sync_run_fall", length, seed)
+    channels = (0, 1, 2, 3)
+    probe = 1
+    cmds = case.cmds
+    threshold = spec.default_config()["threshold"]
+    case.start(channels, run=False)
+    status_mask = spec.STATUS_SYNC_ARMED | spec.STATUS_SYNC_MISSED | spec.STATUS_SYNC_LOADED
+
+    # now as the specification gives it, from the loads made so far
+    loads = []
+
+    def now_at(clock):
+        value = clock
+        for edge, load in loads:
+            if clock >= edge + 3:
+                value = load + clock - edge
+        return value & spec.TIME_MASK
+
+    # Decision in the last clock with RUN = 1 (step 0), the first with RUN = 0 (step 1) or the
+    # one after (step 2), with or without an arm on the last sample with RUN = 1
+    rounds = [(0, False), (1, False), (2, False), (0, True), (1, True), (2, True)]
+    outcomes = []
+    period = 3600
+    for index, (step, arm) in enumerate(rounds):
+        begin = 1000 + period * index
+        value = 0xAB0000000000 + 0x10000 * (index + 1) + 0x55
+        cmds.at(begin).write(spec.REG_SYNC_VALUE_LO, value & 0xFFFFFFFF)
+        cmds.write(spec.REG_SYNC_VALUE_HI, value >> 32)
+        cmds.write(spec.REG_COMMAND, spec.COMMAND_SYNC_ARM)
+        cmds.write(spec.REG_CONTROL, 1)
+        cmds.read(spec.REG_STATUS, spec.STATUS_SYNC_ARMED, status_mask)
+
+        # Pulses early in the run, drained before RUN falls
+        for ch in channels:
+            case.stim.poisson(ch, begin + 100, begin + 1200, RATE_PER_SAMPLE * 4, (200, 8000))
+
+        # The write issued in clock s clears RUN from s + 4. The sync pulse is issued one clock
+        # ahead of it and rises in t0, and the decision comes in t0 + 2.
+        stop = begin + 2497
+        last_run = stop + 3
+        decision = last_run + step
+        edge = decision - 2
+        cmds.at(stop - 1).sync(edge - (stop - 1))
+        cmds.write(spec.REG_CONTROL, 0)
+
+        # An arm from the last sample with RUN = 1, which is still in the conditioner's input register
+        # in the first clock with RUN = 0. A 3000 LSB pulse at 0.4 of a sample puts 2 LSB in the sample
+        # before and about 450 in this one.
+        if arm:
+            case.stim.pulse(probe, last_run + 0.4, 3000, gen.GAMMA)
+
+        # Loaded only when RUN is 0, the first clock with RUN = 0 is over and nothing arms
+        loaded = step >= 2 and not arm
+        outcomes.append({"step": step, "arm": arm, "edge": edge, "decision": decision,
+                         "last_run": last_run, "loaded": loaded, "value": value})
+        if loaded:
+            loads.append((edge, value))
+        cmds.at(last_run + 800)
+        expected = spec.STATUS_SYNC_LOADED if loaded else spec.STATUS_SYNC_MISSED
+        cmds.read(spec.REG_STATUS, expected, status_mask)
+        snapshot = cmds.clock
+        cmds.write(spec.REG_COMMAND, spec.COMMAND_SNAPSHOT)
+        cmds.read(spec.REG_SNAP_NOW_LO, now_at(snapshot + 3) & 0xFFFFFFFF)
+        cmds.read(spec.REG_SNAP_NOW_HI, now_at(snapshot + 3) >> 32)
+        cmds.write(spec.REG_STATUS, spec.STATUS_SYNC_MISSED | spec.STATUS_SYNC_LOADED)
+        cmds.read(spec.REG_STATUS, 0, status_mask)
+
+    # A last run, whose records count on from the load
+    begin = 1000 + period * len(rounds)
+    cmds.at(begin).write(spec.REG_CONTROL, 1)
+    for ch in channels:
+        case.stim.poisson(ch, begin + 100, length - 2500, RATE_PER_SAMPLE * 4, (200, 8000))
+    case.finish(channels, length - 1500)
+
+    # Check the premise of each round on the lanes as they are written
+    data, _valid, _over = case.lane_words()
+    rise = spec.default_config()["rise"]
+    for outcome in outcomes:
+        last_run = outcome["last_run"]
+        for ch in channels:
+            lane = data[ch]
+            steps = lane[last_run - 1000:last_run + 1] - lane[last_run - 1000 - rise:last_run + 1 - rise]
+            armed = (np.flatnonzero(steps >= threshold) + last_run - 1000).tolist()
+            wanted = [last_run] if outcome["arm"] and ch == probe else []
+            if armed != wanted:
+                raise SystemExit(f"sync_run_fall: channel {ch} arms at {armed} up to clock {last_run}, "
+                                 f"wanted {wanted}")
+        log(f"sync_run_fall: RUN last 1 in {last_run}, edge t0 {outcome['edge']}, decision "
+            f"{outcome['decision']} (step {outcome['step']}), arm {'on' if outcome['arm'] else 'off'}, "
+            f"{'SYNC_LOADED' if outcome['loaded'] else 'SYNC_MISSED'}")
+    case.meta["rounds"] = outcomes
+    return case
+
+
 def case_pileup_shapes(seed):
     length = 30000
     case = Case("pileup_shapes", length, seed)
@@ -1195,6 +1298,7 @@ CASES = {
     "apply_under_traffic": case_apply_under_traffic, "apply_edge": case_apply_edge,
     "loss_burst": case_loss_burst,
     "local_level": case_local_level, "sync_mid_run": case_sync_mid_run,
+    "sync_run_fall": case_sync_run_fall,
     "pileup_shapes": case_pileup_shapes, "polarity_live": case_polarity_live,
     "slow_tail_rate": case_slow_tail_rate, "dc_step": case_dc_step, "apply_busy": case_apply_busy,
     "snapshot_clear": case_snapshot_clear, "short_gate_marks": case_short_gate_marks,
