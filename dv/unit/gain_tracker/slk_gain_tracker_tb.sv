@@ -713,6 +713,13 @@ module slk_gain_tracker_tb;
     records(2, 4, 12, 0);
     records(2, 4, 12, 0);
 
+    // RUN_SIGN stays 1 through a locked batch
+    records(3, 12, 4, 0);
+    records(3, 8, 8, 0);
+    records(3, 12, 4, 0);
+    records(3, 12, 4, 0);
+    records(3, 12, 4, 0);
+
     // RUN_LIMIT 1 holds the first acting batch
     set_globals(BATCH_LOG2_MIN, 0, 1, 0, 0, '1);
     records(4, 12, 4, 0);
