@@ -737,8 +737,8 @@ reported.
 the integrator or a held event, any event in the processor, or any record in
 the merger. A channel with ``RUN`` and its ``ENABLE`` bit both set also counts
 as in flight, because any sample may start an arm, and so does a channel in
-the few clocks after either bit clears, while its last armable samples pass
-the arming step.
+the five clocks after either bit clears, while its last armable samples pass
+the input register and the ``L_BUSY`` (4) clocks of the arming step.
 
 Time stamps inside the block
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -770,9 +770,10 @@ asserts that no event reaches the rebuild at an age of ``L_REL`` or more.
 ``now`` counts by one in every clock except at a sync load, and a load is made
 only while nothing is in flight. A sample can start an arm only if ``RUN`` was
 1 in the clock it arrived. ``RUN`` is 0 in the decision clock, and
-``STATUS.IDLE`` stays 0 in the first clock after ``RUN`` falls, while the
-last sample that arrived with ``RUN`` = 1 is still in the conditioner's input
-register. Every event whose time-stamp sample arrived before a load has
+``STATUS.IDLE`` stays 0 in the first five clocks with ``RUN`` at 0, while the
+last sample that arrived with ``RUN`` = 1 passes the conditioner's input
+register and the arming step. A sync decision in the sixth clock with
+``RUN`` at 0 or later loads, if nothing else is in flight. Every event whose time-stamp sample arrived before a load has
 therefore left the processor by then, and every later event has its sample
 after the load.
 
