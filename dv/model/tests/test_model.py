@@ -303,7 +303,7 @@ class FormatTest(unittest.TestCase):
 
 
 class SyncAtRunFallTest(unittest.TestCase):
-    def decide(self, offset, pulse_at=None):
+    def decide(self, offset, pulse_at=None, enable_lead=None):
         """Outcome of a sync decided offset clocks after the last clock with RUN = 1."""
         writer = files.CommandWriter()
         writer.at(4).write(spec.REG_ENABLE, 1)
@@ -314,8 +314,13 @@ class SyncAtRunFallTest(unittest.TestCase):
         # The write issued in clock s clears RUN from s + 4, and t0 = issue + delay
         stop = 1000
         last_run = stop + 3
-        writer.at(stop - 1).sync(last_run + offset - 2 - (stop - 1))
-        writer.write(spec.REG_CONTROL, 0)
+        edge = last_run + offset - 2
+        if enable_lead is None:
+            writer.at(stop - 1).sync(edge - (stop - 1))
+        else:
+            writer.at(stop - enable_lead - 1).sync(edge - (stop - enable_lead - 1))
+            writer.write(spec.REG_ENABLE, 0)
+        writer.at(stop).write(spec.REG_CONTROL, 0)
         writer.at(1600).end()
         length = 1700
         lane = generator.Lane(length, noise=0.0)
@@ -328,8 +333,11 @@ class SyncAtRunFallTest(unittest.TestCase):
                                  channels=1, verbose=False)
         self.model = model.run()
         segment = model.segments[0]
-        self.assertEqual(segment.syncs, [last_run + offset - 2])
+        self.assertEqual(segment.syncs, [edge])
         self.assertFalse(segment.run[last_run + 1] or not segment.run[last_run])
+        if enable_lead is not None:
+            self.assertEqual(segment.enable[0, last_run - enable_lead:last_run + 2].tolist(),
+                             [1] + [0] * (enable_lead + 1))
         return segment
 
     def setUp(self):
@@ -342,20 +350,28 @@ class SyncAtRunFallTest(unittest.TestCase):
     def test_last_run_clock_misses(self):
         self.assertEqual(self.decide(0).sync_events[0][1], "missed")
 
-    def test_first_stopped_clock_misses(self):
-        self.assertEqual(self.decide(1).sync_events[0][1], "missed")
+    def test_first_five_stopped_clocks_miss(self):
+        for offset in (1, 2, 3, 4, 5):
+            with self.subTest(offset=offset):
+                self.assertEqual(self.decide(offset).sync_events[0][1], "missed")
 
-    def test_second_stopped_clock_loads(self):
-        segment = self.decide(2)
+    def test_sixth_stopped_clock_loads(self):
+        segment = self.decide(6)
         self.assertEqual(segment.sync_events[0][1], "loaded")
-        self.assertEqual(segment.loads, [(1003, 0x1000)])
-        self.assertEqual(self.model.now(segment, 1003 + 2), 1005)
-        self.assertEqual(self.model.now(segment, 1003 + 3), 0x1003)
+        self.assertEqual(segment.loads, [(1007, 0x1000)])
+        self.assertEqual(self.model.now(segment, 1007 + 2), 1009)
+        self.assertEqual(self.model.now(segment, 1007 + 3), 0x1003)
 
     def test_arm_on_last_run_sample_misses(self):
-        segment = self.decide(2, pulse_at=1003.4)
-        self.assertEqual([trigger["onset"] for trigger in segment.models[0].triggers], [1003])
-        self.assertEqual(segment.sync_events[0][1], "missed")
+        for offset in (2, 6):
+            with self.subTest(offset=offset):
+                segment = self.decide(offset, pulse_at=1003.4)
+                self.assertEqual([trigger["onset"] for trigger in segment.models[0].triggers], [1003])
+                self.assertEqual(segment.sync_events[0][1], "missed")
+
+    def test_enable_cleared_before_run_falls(self):
+        self.assertEqual(self.decide(5, enable_lead=4).sync_events[0][1], "missed")
+        self.assertEqual(self.decide(6, enable_lead=4).sync_events[0][1], "loaded")
 
 
 class GeneratorTest(unittest.TestCase):
