@@ -316,13 +316,17 @@ def lints(path, new_text, line):
         waivers.write_text(committed_text("rtl/slk_lint.vlt"))
         listing = committed_text("rtl/slk_top.f").split()
         analyzer = committed_text("rtl/slk_analyzer_top.f").split()
+        gain = committed_text("rtl/slk_gain_top.f").split()
         if path in analyzer:
             listing = analyzer
+        elif path in gain:
+            listing = gain
         elif path not in listing:
             listing.append(path)
         sources = [str(copy) if item == path else str(ROOT / item) for item in listing]
         models = [str(ROOT / item) for item in committed_text("rtl/slk_models.f").split()]
-        top = next((name[4:-3] for name in ("rtl/slk_top.sv", "rtl/slk_analyzer_top.sv") if name in listing),
+        top = next((name[4:-3] for name in ("rtl/slk_top.sv", "rtl/slk_analyzer_top.sv", "rtl/slk_gain_top.sv")
+                    if name in listing),
                    os.path.basename(path)[:-3])
         result = subprocess.run(["verilator", "--lint-only", "--timing", "--assert", str(waivers),
                                  "--top-module", top, *models, *sources],
