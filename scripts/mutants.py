@@ -571,14 +571,14 @@ def run(ids, jobs, timeout):
     killed = counts.get("killed", 0)
     judged = killed + counts.get("survived", 0)
     print("mutants: " + ", ".join(f"{count} {status}" for status, count in sorted(counts.items())))
-    # The block and the analyzer each have their own waiver limit
+    # The block, the analyzer and the gain engine each have their own waiver limit
     waivers = read_waivers()
-    design = {row["id"]: row["unit"].startswith("slk_analyzer_") for row in rows}
-    for analyzer in (False, True):
-        count = sum(1 for identifier in waivers if design.get(identifier, False) == analyzer)
+    design = {row["id"]: "analyzer" if row["unit"].startswith("slk_analyzer_")
+              else "gain engine" if row["unit"].startswith("slk_gain_") else "block" for row in rows}
+    for name in ("block", "analyzer", "gain engine"):
+        count = sum(1 for identifier in waivers if design.get(identifier, "block") == name)
         if count > WAIVER_LIMIT:
-            print(f"FAIL mutants: {count} waivers for the {'analyzer' if analyzer else 'block'}, "
-                  f"at most {WAIVER_LIMIT} allowed")
+            print(f"FAIL mutants: {count} waivers for the {name}, at most {WAIVER_LIMIT} allowed")
             return 1
     unwaived = 0
     for row in chosen:
