@@ -485,7 +485,30 @@ def run_one(row, timeout):
     return row["id"], results, seconds, number
 
 
+def earlier_pass(test):
+    # Take the baseline from this tree's own runs of make test when they passed on the
+    # committed sources, so make ci does not run the same simulations twice
+    if git("status", "--porcelain", "--untracked-files=no", capture=True).strip():
+        return False
+    name, simulator = test[len("test-"):].rsplit("-", 1)
+    plan = subprocess.run(["make", "-C", str(ROOT), "-n", test], stdout=subprocess.PIPE,
+                          stderr=subprocess.DEVNULL, text=True)
+    seeds = re.findall(rf"run: {re.escape(name)} {simulator} seed (\d+)", plan.stdout)
+    if plan.returncode != 0 or not seeds:
+        return False
+    committed = int(git("log", "-1", "--format=%ct", capture=True).strip())
+    for seed in set(seeds):
+        result = ROOT / "build" / "test" / name / simulator / seed / "result"
+        if not result.is_file() or result.read_text().strip() != "PASS":
+            return False
+        if result.stat().st_mtime < committed:
+            return False
+    return True
+
+
 def baseline(test, timeout):
+    if earlier_pass(test):
+        return "passes in make test", 0.0
     folder = WORK / f"baseline-{test}"
     make_copy(folder)
     if not target_exists(folder, test):
@@ -531,7 +554,7 @@ def run(ids, jobs, timeout):
     ready = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         for test, (state, seconds) in zip(tests, pool.map(lambda test: baseline(test, timeout), tests)):
-            ready[test] = state == "passes"
+            ready[test] = state.startswith("passes")
             print(f"baseline: {test} {state} ({seconds:.0f} s)", flush=True)
 
     results = {}
