@@ -867,10 +867,11 @@ def case_sync_mid_run(seed):
 
 
 def case_sync_run_fall(seed):
-    length = 28000
+    length = 42000
     case = Case("sync_run_fall", length, seed)
     channels = (0, 1, 2, 3)
     probe = 1
+    quiet_channel = 2
     cmds = case.cmds
     threshold = spec.default_config()["threshold"]
     case.start(channels, run=False)
@@ -886,12 +887,14 @@ def case_sync_run_fall(seed):
                 value = load + clock - edge
         return value & spec.TIME_MASK
 
-    # Decision in the last clock with RUN = 1 (step 0), the first with RUN = 0 (step 1) or the
-    # one after (step 2), with or without an arm on the last sample with RUN = 1
-    rounds = [(0, False), (1, False), (2, False), (0, True), (1, True), (2, True)]
+    # Decision step clocks after the last clock with RUN = 1, with quiet samples, with an arm on
+    # the last sample with RUN = 1, or with one channel's ENABLE bit cleared 4 clocks before RUN
+    rounds = [(0, "quiet"), (1, "quiet"), (2, "quiet"), (5, "quiet"), (6, "quiet"),
+              (0, "arm"), (1, "arm"), (2, "arm"), (6, "arm"), (6, "enable")]
     outcomes = []
     period = 3600
-    for index, (step, arm) in enumerate(rounds):
+    all_enabled = sum(1 << ch for ch in channels)
+    for index, (step, kind) in enumerate(rounds):
         begin = 1000 + period * index
         value = 0xAB0000000000 + 0x10000 * (index + 1) + 0x55
         cmds.at(begin).write(spec.REG_SYNC_VALUE_LO, value & 0xFFFFFFFF)
@@ -904,24 +907,31 @@ def case_sync_run_fall(seed):
         for ch in channels:
             case.stim.poisson(ch, begin + 100, begin + 1200, RATE_PER_SAMPLE * 4, (200, 8000))
 
-        # The write issued in clock s clears RUN from s + 4. The sync pulse is issued one clock
-        # ahead of it and rises in t0, and the decision comes in t0 + 2.
+        # The write issued in clock s clears RUN from s + 4. The sync pulse is issued ahead of
+        # it and rises in t0, and the decision comes in t0 + 2. Writes take 4 clocks each, so
+        # the ENABLE bit clears 4 clocks before RUN at the closest.
         stop = begin + 2497
         last_run = stop + 3
         decision = last_run + step
         edge = decision - 2
-        cmds.at(stop - 1).sync(edge - (stop - 1))
+        if kind == "enable":
+            cmds.at(stop - 5).sync(edge - (stop - 5))
+            cmds.write(spec.REG_ENABLE, all_enabled & ~(1 << quiet_channel))
+        else:
+            cmds.at(stop - 1).sync(edge - (stop - 1))
         cmds.write(spec.REG_CONTROL, 0)
+        if cmds.clock != stop + 4:
+            raise SystemExit(f"sync_run_fall: RUN write of round {index} ends in {cmds.clock}, wanted {stop + 4}")
 
-        # An arm from the last sample with RUN = 1, which is still in the conditioner's input register
-        # in the first clock with RUN = 0. A 3000 LSB pulse at 0.4 of a sample puts 2 LSB in the sample
-        # before and about 450 in this one.
-        if arm:
+        # An arm from the last sample with RUN = 1, which passes the input register and the arming
+        # step in the first five clocks with RUN = 0. A 3000 LSB pulse at 0.4 of a sample puts 2 LSB
+        # in the sample before and about 450 in this one.
+        if kind == "arm":
             case.stim.pulse(probe, last_run + 0.4, 3000, gen.GAMMA)
 
-        # Loaded only when RUN is 0, the first clock with RUN = 0 is over and nothing arms
-        loaded = step >= 2 and not arm
-        outcomes.append({"step": step, "arm": arm, "edge": edge, "decision": decision,
+        # Loaded from the sixth clock with RUN = 0 on, if nothing arms
+        loaded = step >= 6 and kind != "arm"
+        outcomes.append({"step": step, "kind": kind, "edge": edge, "decision": decision,
                          "last_run": last_run, "loaded": loaded, "value": value})
         if loaded:
             loads.append((edge, value))
@@ -934,6 +944,8 @@ def case_sync_run_fall(seed):
         cmds.read(spec.REG_SNAP_NOW_HI, now_at(snapshot + 3) >> 32)
         cmds.write(spec.REG_STATUS, spec.STATUS_SYNC_MISSED | spec.STATUS_SYNC_LOADED)
         cmds.read(spec.REG_STATUS, 0, status_mask)
+        if kind == "enable":
+            cmds.write(spec.REG_ENABLE, all_enabled)
 
     # A last run, whose records count on from the load
     begin = 1000 + period * len(rounds)
@@ -951,12 +963,12 @@ def case_sync_run_fall(seed):
             lane = data[ch]
             steps = lane[last_run - 1000:last_run + 1] - lane[last_run - 1000 - rise:last_run + 1 - rise]
             armed = (np.flatnonzero(steps >= threshold) + last_run - 1000).tolist()
-            wanted = [last_run] if outcome["arm"] and ch == probe else []
+            wanted = [last_run] if outcome["kind"] == "arm" and ch == probe else []
             if armed != wanted:
                 raise SystemExit(f"sync_run_fall: channel {ch} arms at {armed} up to clock {last_run}, "
                                  f"wanted {wanted}")
         log(f"sync_run_fall: RUN last 1 in {last_run}, edge t0 {outcome['edge']}, decision "
-            f"{outcome['decision']} (step {outcome['step']}), arm {'on' if outcome['arm'] else 'off'}, "
+            f"{outcome['decision']} (step {outcome['step']}, {outcome['kind']}), "
             f"{'SYNC_LOADED' if outcome['loaded'] else 'SYNC_MISSED'}")
     case.meta["rounds"] = outcomes
     return case
