@@ -359,20 +359,18 @@ class BlockModel:
                 else:
                     in_flight.append((trigger["onset"], trigger["reference"] + spec.L_REL + 64))
 
-        # A running channel counts as in flight, as every sample may start an arm, and so does a
-        # channel in the STOP_FLIGHT clocks after RUN or its ENABLE bit clears, while its last
-        # sample that could arm passes the conditioner's input register and the arming step.
-        # RUN clearing counts whatever ENABLE is.
+        # A running channel counts as in flight, as every sample may start an arm, and so does
+        # its last armable sample in the STOP_FLIGHT clocks after RUN or ENABLE clears, while it
+        # passes the conditioner's input register and the arming step. The first STOP_FLIGHT
+        # clocks with RUN = 0 are in flight whatever ENABLE is. An ENABLE bit that clears while
+        # RUN is 0 adds nothing, as the channel had no armable sample.
         last = segment.length - 1
         running = segment.run & (segment.enable != 0).any(axis=0)
         edges = np.flatnonzero(np.diff(np.concatenate(([0], running.astype(np.int8), [0]))))
         for low, high in zip(edges[0::2], edges[1::2] - 1):
-            in_flight.append((int(low), int(high)))
-        falls = {int(fall) for fall in np.flatnonzero(segment.run[:-1] & ~segment.run[1:]) + 1}
-        for lane in segment.enable != 0:
-            falls.update(int(fall) for fall in np.flatnonzero(lane[:-1] & ~lane[1:]) + 1)
-        for fall in sorted(falls):
-            in_flight.append((fall, min(fall + STOP_FLIGHT - 1, last)))
+            in_flight.append((int(low), min(int(high) + STOP_FLIGHT, last)))
+        for fall in np.flatnonzero(segment.run[:-1] & ~segment.run[1:]) + 1:
+            in_flight.append((int(fall), min(int(fall) + STOP_FLIGHT - 1, last)))
         in_flight.sort()
         segment.in_flight = in_flight
         loads = []

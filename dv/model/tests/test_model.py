@@ -303,13 +303,16 @@ class FormatTest(unittest.TestCase):
 
 
 class SyncAtRunFallTest(unittest.TestCase):
-    def decide(self, offset, pulse_at=None, enable_lead=None):
-        """Outcome of a sync decided offset clocks after the last clock with RUN = 1."""
+    def decide(self, offset, pulse_at=None, enable_lead=None, stopped=False):
+        """Outcome of a sync decided offset clocks after the last clock with RUN = 1.
+
+        When stopped, RUN stays 0 and the ENABLE bit clears in place of RUN."""
         writer = files.CommandWriter()
         writer.at(4).write(spec.REG_ENABLE, 1)
         writer.write(spec.REG_COMMAND, spec.COMMAND_SYNC_ARM)
         writer.write(spec.REG_SYNC_VALUE_LO, 0x1000)
-        writer.write(spec.REG_CONTROL, 1)
+        if not stopped:
+            writer.write(spec.REG_CONTROL, 1)
 
         # The write issued in clock s clears RUN from s + 4, and t0 = issue + delay
         stop = 1000
@@ -320,7 +323,7 @@ class SyncAtRunFallTest(unittest.TestCase):
         else:
             writer.at(stop - enable_lead - 1).sync(edge - (stop - enable_lead - 1))
             writer.write(spec.REG_ENABLE, 0)
-        writer.at(stop).write(spec.REG_CONTROL, 0)
+        writer.at(stop).write(spec.REG_ENABLE if stopped else spec.REG_CONTROL, 0)
         writer.at(1600).end()
         length = 1700
         lane = generator.Lane(length, noise=0.0)
@@ -334,7 +337,11 @@ class SyncAtRunFallTest(unittest.TestCase):
         self.model = model.run()
         segment = model.segments[0]
         self.assertEqual(segment.syncs, [edge])
-        self.assertFalse(segment.run[last_run + 1] or not segment.run[last_run])
+        if stopped:
+            self.assertFalse(segment.run.any())
+            self.assertEqual(segment.enable[0, last_run:last_run + 2].tolist(), [1, 0])
+        else:
+            self.assertFalse(segment.run[last_run + 1] or not segment.run[last_run])
         if enable_lead is not None:
             self.assertEqual(segment.enable[0, last_run - enable_lead:last_run + 2].tolist(),
                              [1] + [0] * (enable_lead + 1))
@@ -372,6 +379,11 @@ class SyncAtRunFallTest(unittest.TestCase):
     def test_enable_cleared_before_run_falls(self):
         self.assertEqual(self.decide(5, enable_lead=4).sync_events[0][1], "missed")
         self.assertEqual(self.decide(6, enable_lead=4).sync_events[0][1], "loaded")
+
+    def test_enable_cleared_while_stopped_loads(self):
+        for offset in (0, 1):
+            with self.subTest(offset=offset):
+                self.assertEqual(self.decide(offset, stopped=True).sync_events[0][1], "loaded")
 
 
 class GeneratorTest(unittest.TestCase):
