@@ -7,10 +7,13 @@ AXI4-Stream port, with a time stamp in 1/64 of a sample, short, tail and total
 integrals, the tail-to-total ratio, an energy-dependent class and quality
 flags. Control is APB4, and a sync input loads the time base.
 
-Beside it, with its own top level and usable alone, the repository holds a
-neutron multiplicity analyzer. It takes a record stream in the
-discriminator's format and builds the R+A and A multiplicity histograms of a
-shift-register coincidence gate pair and a Rossi-alpha histogram.
+Beside it, each with its own top level and usable alone, the repository
+holds two companion blocks that take a record stream in the discriminator's
+format. The neutron multiplicity analyzer builds the R+A and A multiplicity
+histograms of a shift-register coincidence gate pair and a Rossi-alpha
+histogram. The gain-stabilization engine tracks a reference peak in each
+channel's spectrum of total integrals and drives the analog front end's
+16-bit gain code of that channel to hold the peak at its set position.
 
 This is release 1.0 of the discriminator. It has every feature of its
 specification, and the known issues below list no data corruption or hang.
@@ -34,6 +37,13 @@ The multiplicity analyzer is complete in RTL and tests and is laid out whole.
                    │ one bin per clock           │ one result per trigger
            histogram 512 x 32               histograms 2 x 256 x 32 (1R1W register files)
                    └──────────── registers (APB4, commands, counters, irq) ◄──► host
+
+ AXI4-Stream records ──► gain input: frame, select, exact window compare
+                              │ channel and side, one per selected record
+                 tracker: settle, left and right counts, batch end, deadband, run guard, timer
+                              │ channel and imbalance, one per acting batch
+                 loop: step, slew limit, polarity, 16.8 accumulators, limits ──► gain_code, gain_strobe
+                 registers (APB4, settings, codes, counters, status, irq) ◄──► host
 ```
 
 ## Features
@@ -82,17 +92,42 @@ Multiplicity analyzer:
   with a preset, drain and done, 13 counters with atomic 64-bit reads, sticky
   status and an interrupt.
 
+Gain-stabilization engine:
+
+- AXI4-Stream sink that never stalls its source, with the broadcast
+  connection beside a readout and the analyzer's framing rules.
+- Selection by tracked channel, class and flag masks, and an exact signed
+  compare of the total integral with a left and a right window beside each
+  channel's peak position.
+- Batches of 2^4 to 2^15 windowed records per channel, the imbalance of
+  right and left counts, a deadband, and the finished counts kept for the
+  host.
+- A settle of a set number of clocks of record arrival after every acting
+  batch and every host code write, decided in the channel's own update, so
+  records of one channel two clocks apart are judged right.
+- A run guard that holds a channel whose peak has left both windows, and a
+  batch timer that holds a channel whose source is gone.
+- One pipelined loop for all 16 channels: a step from the imbalance rounded
+  toward zero, a slew limit, polarity, 16.8 code accumulators, and limits
+  that bound the move, so a code outside them only moves toward them.
+- 16-bit gain codes with a one-clock strobe per change for a DAC interface,
+  and a strobe of every channel after reset.
+- Write rules that refuse setting changes under tracking, 64-bit counters
+  with atomic reads, sticky status and an interrupt.
+
 The specifications of everything seen at the ports and registers are
-[doc/interface.rst](doc/interface.rst) for the discriminator and
-[doc/analyzer_interface.rst](doc/analyzer_interface.rst) for the analyzer.
-The register headers for software are [sw/slk_regs.h](sw/slk_regs.h) and
-[sw/slk_analyzer_regs.h](sw/slk_analyzer_regs.h).
+[doc/interface.rst](doc/interface.rst) for the discriminator,
+[doc/analyzer_interface.rst](doc/analyzer_interface.rst) for the analyzer
+and [doc/gain_interface.rst](doc/gain_interface.rst) for the gain engine.
+The register headers for software are [sw/slk_regs.h](sw/slk_regs.h),
+[sw/slk_analyzer_regs.h](sw/slk_analyzer_regs.h) and
+[sw/slk_gain_regs.h](sw/slk_gain_regs.h).
 
 ## Layout
 
 | Folder | Contents |
 | --- | --- |
-| `rtl/` | the design, its file lists (`slk_top.f`, `slk_analyzer_top.f`) and the bound checker modules |
+| `rtl/` | the design, its file lists (`slk_top.f`, `slk_analyzer_top.f`, `slk_gain_top.f`) and the bound checker modules |
 | `dv/` | testbenches, the Python model and stimulus generator, formal proofs, mutants |
 | `doc/` | specifications, design, design review, verification plan |
 | `syn/` | timing constraints and layout settings |
