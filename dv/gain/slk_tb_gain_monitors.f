@@ -2,3 +2,5 @@ dv/tb/slk_tb_apb_monitor.sv
 dv/analyzer/slk_tb_analyzer_axis_monitor.sv
 dv/gain/slk_tb_gain_port_monitor.sv
 dv/gain/slk_tb_gain_bind.sv
+dv/gain/slk_tb_gain_cover.sv
+dv/gain/slk_tb_gain_cover_bind.sv
