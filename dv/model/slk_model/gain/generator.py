@@ -16,7 +16,7 @@ from .model import GainModel
 
 # Analog stage: gain doubles every CODES_PER_DOUBLING codes, and a new code
 # reaches the samples ANALOG_DELAY clocks after it shows on gain_code
-CODES_PER_DOUBLING = 4096
+CODES_PER_DOUBLING = 512
 ANALOG_DELAY = 1024
 
 # Reference spectrum in units of the line position
@@ -124,6 +124,7 @@ class Plan:
         self.stopped = None
         self.drift_start = None
         self.drift_clocks = None
+        self.pace = None
         self.batch_ends = []
 
     def detector_gain(self, clock):
@@ -159,7 +160,7 @@ class Plan:
 class ClosedLoop:
     """Records drawn at the gain the model's own codes give, in clock order, with their commands."""
 
-    def __init__(self, name, seed, settings, plans, spectrum, peak=PEAK, code_min=0x7000, code_max=0x9000):
+    def __init__(self, name, seed, settings, plans, spectrum, peak=PEAK, code_min=0x7C00, code_max=0x8400):
         self.name = name
         self.seed = seed
         self.rng = np.random.default_rng(seed)
@@ -290,15 +291,16 @@ class ClosedLoop:
         return self.model.code_at(channel, look)
 
     def follow_drift(self, channel, plan, sample):
-        """Start a channel's drift at its batch count, paced by its batches so far."""
+        """Start a channel's drift at its batch count, paced by its last ten batches."""
         if not plan.drift or plan.drift_start is not None:
             return
         batches = self.model.channels[channel].batches
+        if plan.pace is None and batches >= plan.drift_after - 10:
+            plan.pace = (sample, batches)
         if batches < plan.drift_after:
             return
         plan.drift_start = sample
-        elapsed = sample - plan.start
-        plan.drift_clocks = int(elapsed / batches * plan.drift_batches)
+        plan.drift_clocks = int((sample - plan.pace[0]) / (batches - plan.pace[1]) * plan.drift_batches)
         log(f"channel {channel}: drift of {100 * plan.drift:+.1f} % from clock {sample} over "
             f"{plan.drift_clocks} clocks")
 
