@@ -488,9 +488,9 @@ mutants:
 	@python3 scripts/mutants.py run --jobs $(MUTANT_JOBS)
 
 # Deliberate faults from dv/checkers/firing.tsv, each run on both simulators in its own copy of
-# the tree to show that its assertion fires. It builds over a hundred copies, so make ci leaves
+# the tree to show that its assertion fires. It builds over two hundred copies, so make ci leaves
 # it out.
-FIRING_JOBS ?= 3
+FIRING_JOBS ?= 2
 
 checker-firing:
 	@python3 scripts/mutants.py --table dv/checkers/firing.tsv run --message --jobs $(FIRING_JOBS)
