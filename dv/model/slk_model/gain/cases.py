@@ -209,19 +209,20 @@ class Case:
         os.makedirs(folder, exist_ok=True)
         self.plan()
         disagreements = self.review()
+
+        # Write no command file for a case the model judges otherwise, so make cannot take it as built
+        if disagreements:
+            log(f"{self.name}: ERROR {disagreements} writes judged otherwise than the case meant")
+            return 1
         self.cmds.save(os.path.join(folder, "cmds.txt"))
         files.write_beats(os.path.join(folder, "beats.txt"), self.beats)
         self.meta["end"] = self.cmds.clock
         self.meta["segments"] = len(self.beats)
-        self.meta["intent_disagreements"] = disagreements
         files.write_case_json(os.path.join(folder, "case.json"), self.meta)
         records = sum(len(self.transferred(index)) for index in range(len(self.beats))) // 2
         accesses = sum(len(planned) for planned in self.cmds.planned)
         log(f"{self.name}: {accesses} accesses, {records} records, {len(self.beats)} segments, "
             f"END at clock {self.cmds.clock}")
-        if disagreements:
-            log(f"{self.name}: ERROR {disagreements} writes judged otherwise than the case meant")
-            return 1
         return 0
 
 
