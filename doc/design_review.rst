@@ -3,7 +3,8 @@ Design review
 
 The architecture was reviewed before any RTL was written, by reviewers who
 had not taken part in it and who worked concrete cases through the plan step
-by step. Later reviews of the plan and of changes to it added five cases. Every fault they
+by step. Later reviews of the plan and of changes to it added five cases, and the reviews of
+the two companion blocks are listed at the end. Every fault they
 could show is listed below with the fix that went into the design and the test
 or run that covers it.
 
@@ -277,3 +278,98 @@ measurements with ``make measure-analyzer_<case>``.
        sparse tail in which the history empties and warms up again),
        ``analyzer_release_after_loss`` (events stored before an upstream loss
        leave the history, so both halves fit without a drop)
+
+Gain-stabilization engine review
+--------------------------------
+
+The plan of the gain-stabilization engine was reviewed in the same way before
+its RTL was written. Its unit tests run with ``make test-gain_loop`` and
+``make test-gain_tracker``, its directed cases with
+``make test-gain_<case>``, and its measurements with
+``make measure-gain_<case>``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - G1
+     - A peak 15 % high (4.4 sigma above its set position) on a falling
+       exponential background. The left window holds more background than the
+       right holds background and peak tail, so a batch of 1,024 gives an
+       imbalance of about -78, and the loop raises the gain until the code
+       reaches ``CODE_MAX``. Background still fills every batch, so the
+       timeout never fires. At 100 % background a start 10 % off does not
+       converge either.
+     - high
+     - A run guard: ``RUN_LIMIT`` consecutive acting batches of one sign hold
+       the code and set ``NO_PEAK``, ``GUARD`` and the sticky ``LOST``. The
+       timeout is kept for a source that is gone. The closed-loop conditions
+       state the background (decay length of a third of the peak position,
+       20 % of the peak's height there) and a half width of 2 sigma.
+     - ``gain_run_guard`` (a run one below and at ``RUN_LIMIT``),
+       ``measure-gain_loop`` (starts 10 % off and just inside the capture
+       range converge), ``measure-gain_lost`` (a start 20 % off ends in
+       ``NO_PEAK`` and ``LOST`` with the code held, not at a limit),
+       ``measure-gain_drift`` (``NO_PEAK`` never set while following a drift)
+   * - G2
+     - Settle measured on record time from the batch-end record. After a
+       5 ms readout stall the update happens at the end of the stall, and a
+       whole batch of records taken at the old gain or while the analog
+       stage settles has record times past the settle, so the same
+       correction is applied twice and the peak overshoots to -1.8 %. A host
+       ``CODE`` write followed by setting ``TRACK`` had no settle at all.
+     - high
+     - Settle in clocks of record arrival, from the arrival of the batch-end
+       record of every acting batch and from a host ``CODE`` write.
+       ``SETTLE`` covers the loop latency, the discriminator's release of a
+       record and the analog settling, and the specification bounds what a
+       stall during a settle can still let through (8 records per channel).
+     - ``gain_settle_edges`` (records ``SETTLE`` - 1 and ``SETTLE`` clocks
+       after an acting batch end and after a ``CODE`` write),
+       ``gain_readout_stall`` (a stall across a settle, the model run on the
+       logged arrival clocks), ``gain_tracker``
+   * - G3
+     - Settle test in the input ahead of the tracker. Record *k* ends an
+       acting batch at clock *c* + 3, and record *k* + 1 of the same channel,
+       two clocks behind, takes its settle test at *c* + 4 before the settle
+       state is written. It is counted and the next batch ends one record
+       early, in about one batch end in sixteen of the rate test.
+     - high
+     - The settle decision is part of the tracker's per-channel update,
+       after the batch-end and deadband decision of the channel's previous
+       record. One channel's state closes within two clocks, and the wide
+       compares are prepared outside that recurrence.
+     - ``gain_same_channel_spacing`` (records of one channel two and four
+       clocks apart across an acting batch end), ``gain_tracker``,
+       ``measure-gain_rate`` (``BATCH_LOG2`` = 4, batch ends in consecutive
+       records)
+   * - G4
+     - ``POLARITY`` in ``CTRL`` beside ``ENABLE``, under the rule that global
+       settings are refused while ``ENABLE`` is 1. Either a write of
+       ``CTRL`` = 0 is refused and only a reset can stop the engine (sending
+       every code to ``CODE_RESET``), or ``POLARITY`` can flip while running
+       and a channel runs to ``CODE_MAX`` in a few batches.
+     - high
+     - ``POLARITY`` has a word of its own and is refused while ``ENABLE`` is
+       1. ``CTRL``, ``TRACK`` and ``STATUS`` can be written at any time.
+     - ``gain_writes_while_running`` (``CTRL``, ``TRACK`` and ``STATUS``
+       writes taken while running, a ``POLARITY`` write refused with
+       ``pslverr`` and no change), ``gain_refused_writes``
+   * - G5
+     - Code 40,000 with ``TRACK`` off, ``CODE_MAX`` lowered to 36,000, then
+       tracking starts and the first acting batch asks for +10 codes. The
+       clamp to [``CODE_MIN``, ``CODE_MAX``] drops the code by 4,000 in one
+       strobe, 400 times ``MAX_STEP`` and against the step.
+     - high
+     - The limits bound the move: the new accumulator is clamped to
+       [min(``CODE_MIN``, old), max(``CODE_MAX``, old)]. A ``CODE`` write
+       outside the limits and a limit write that would leave ``CODE_MIN``
+       above ``CODE_MAX`` are refused.
+     - ``gain_loop`` (a code outside the limits on either side, steps
+       toward and away from them), ``gain_code_outside_limits`` (the case
+       above at the top level), ``gain_refused_writes``
