@@ -453,10 +453,10 @@ module slk_gain_formal
     end
   end
 
-  // Reach an update through the loop and a cancelled one
+  // Reach an update and the code change it makes
   if (CHECK_COVER) begin : gen_cover
     always_comb cover (rst_n && update.valid);
-    always_comb cover (rst_n && |(loop_due & USED) && count.update == 1'b0 && |gain_strobe);
+    always_comb cover (rst_n && started_out_q && |(loop_due & gain_strobe & USED));
   end
 
 endmodule
