@@ -35,6 +35,9 @@ GAIN_DIRECTED := \
 	refused_writes:40000 \
 	reset_mid_traffic:80000
 
+# Cases that close the engine's coverage
+include $(wildcard dv/gain/gain_cover.mk)
+
 # Register one case
 # $(1) case, $(2) cycle limit
 define gain_test
