@@ -16,7 +16,7 @@ BUGS=(
   "polarity_ignored|loop_value|abc bmc3|slk_gain_loop.sv|raise_q4 <= negative_q3 ^ settings.global_settings.polarity;|raise_q4 <= negative_q3;"
   "step_unlimited|codes|abc bmc3|slk_gain_loop.sv|step_q4 <= shifted_q3 < settings.global_settings.max_step ? shifted_q3\n        : settings.global_settings.max_step;|step_q4 <= shifted_q3;"
   "no_raise_clamp|codes|abc bmc3|slk_gain_loop.sv|clamp = sum_q5 > \$signed({2'b00, bound_q5});|clamp = 1'b0;"
-  "host_write_silent|codes|abc bmc3|slk_gain_loop.sv|strobe_q[channel] <= host_write_channel[channel]\n            \|\| |strobe_q[channel] <= "
+  "host_write_silent|codes|abc bmc3|slk_gain_loop.sv|strobe_q[channel] <= host_write_channel[channel]\n|strobe_q[channel] <= 1'b0\n"
   "skip_counted_twice|records|abc bmc3|slk_gain_tracker.sv|out_of_window_q <= hit_valid_q \&\& skip == '0 \&\& |out_of_window_q <= hit_valid_q \&\& "
 )
 
