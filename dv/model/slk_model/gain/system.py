@@ -1,0 +1,230 @@
+"""Closed-loop system case and its figure: python -m slk_model.gain.system case|measure <folder>."""
+
+import argparse
+import io
+import os
+import sys
+from contextlib import redirect_stdout
+
+import numpy as np
+
+from .. import cases as top_cases
+from .. import channel as channel_model
+from .. import files as top_files
+from .. import generator as pulses
+from .. import spec as top_spec
+from . import check
+from . import files
+from . import generator as gen
+from . import spec
+from .measure import Figures, Recorder
+from .model import GainModel
+
+LENGTH = 200000
+START = 3000
+SPACING = (60, 100)
+READY_PERCENT = 75
+LINE_AMPLITUDE = 2000.0
+OFFSET = 0.10
+PULSE_STEPS = 4
+SPECTRUM = (0.66, 1.25)
+MONITOR_PERIOD = 2000
+FINAL_ERROR = 0.02
+CODE_SPAN = 0x400
+
+# Short gates: a 64 ns total gate, so pulses 120 ns apart never pile up
+GATES = dict(pre=4, short=8, tail=6, long=32, holdoff=16, tail_window=0)
+
+# Loop of 32-record batches: the final position is judged, not the batch size
+SETTINGS = dict(BATCH_LOG2=5, LOOP_GAIN=110, LOOP_SHIFT=0, MAX_STEP=0x1800, SETTLE=1024, RUN_LIMIT=32, DEADBAND=0)
+
+
+def log(text):
+    print(f"system: {text}", flush=True)
+
+
+def discriminator_config():
+    config = top_cases.measurement_config()
+    config.update(GATES)
+    return config
+
+
+def calibrate(config, seed):
+    """TOTAL of a pulse at the line amplitude, from the discriminator's model on clean pulses."""
+    length = 24000
+    lane = pulses.Lane(length, rng=np.random.default_rng([seed, 123]))
+    arrival = float(START)
+    while arrival < length - 600:
+        lane.add_pulse(arrival, LINE_AMPLITUDE, pulses.GAMMA)
+        arrival += 117.3
+    data, valid, over = lane.quantize()
+    inputs = channel_model.ChannelInputs(length)
+    inputs.shadow = [(0, config)]
+    inputs.apply_requests = [0]
+    inputs.enable = [t >= 4 for t in range(length)]
+    inputs.run = [True] * length
+    model = channel_model.ChannelModel(0, [int(value) for value in data], list(valid), list(over), inputs).run()
+    totals = [event["total"] for event in channel_model.build_events(model) if event["flags"] == 0]
+    if len(totals) < 50:
+        raise ValueError(f"calibration found {len(totals)} clean events")
+    return int(round(float(np.median(totals)))), len(totals)
+
+
+class SystemCase:
+    """ADC baselines and pulses apart, discriminator commands and the engine's commands."""
+
+    def __init__(self, seed):
+        self.seed = seed
+        self.rng = np.random.default_rng([seed, 31])
+        self.top = top_cases.Case("system_gain", LENGTH, seed)
+        self.pulses = pulses.Stimulus(LENGTH, seed, baseline=0.0, noise=0.0)
+        self.cmds = files.CommandWriter()
+        self.offsets = [OFFSET if channel % 2 == 0 else -OFFSET for channel in range(spec.CHANNELS)]
+        self.meta = {"name": "system_gain", "seed": seed, "kind": "system", "checks": [], "marks": {}}
+
+    def build(self):
+        channels = range(spec.CHANNELS)
+        config = discriminator_config()
+        peak, clean = calibrate(config, self.seed)
+        log(f"calibration: TOTAL {peak} for amplitude {LINE_AMPLITUDE} over {clean} clean pulses")
+
+        # Discriminator: short gates on every channel, readout ready most of the time
+        self.top.cmds.at(4)
+        self.top.configure_all(channels, config)
+        self.top.start(channels)
+        self.top.cmds.ready(READY_PERCENT)
+
+        # Pulses of the reference spectrum, each channel's line 10 % off
+        spectrum = gen.Spectrum(*SPECTRUM)
+        count = 0
+        for channel in channels:
+            arrival = START + self.rng.uniform(0, SPACING[1])
+            amplitude = LINE_AMPLITUDE * (1.0 + self.offsets[channel])
+            while arrival < LENGTH - 3000:
+                self.pulses.pulse(channel, arrival, amplitude * spectrum.draw(self.rng), pulses.GAMMA)
+                arrival += self.rng.uniform(*SPACING)
+                count += 1
+        self.top.finish(channels, LENGTH - 1500)
+
+        # Engine: the loop on every channel, its words read as it runs and at the end
+        cmds = self.cmds
+        cmds.at(8)
+        for name, value in SETTINGS.items():
+            cmds.write(spec.GLOBAL_OFFSET[name], value)
+        for channel in channels:
+            cmds.write(spec.channel_address(channel, spec.CODE_MIN), spec.CODE_RESET - CODE_SPAN)
+            cmds.write(spec.channel_address(channel, spec.CODE_MAX), spec.CODE_RESET + CODE_SPAN)
+            cmds.write(spec.channel_address(channel, spec.PEAK), peak)
+            cmds.write(spec.channel_address(channel, spec.HALF_WIDTH), gen.half_width(peak))
+        cmds.write(spec.CTRL, spec.CTRL_ENABLE | spec.IRQ_LOST | spec.IRQ_LIMIT)
+        cmds.write(spec.TRACK, (1 << spec.CHANNELS) - 1)
+        index = 0
+        for clock in range(START, LENGTH, MONITOR_PERIOD):
+            cmds.at(max(clock, cmds.clock))
+            channel = index % spec.CHANNELS
+            cmds.read(spec.channel_address(channel, spec.STATE if index % 3 else spec.CODE))
+            index += 1
+        cmds.at(LENGTH + 1000)
+        cmds.read(spec.STATUS)
+        for name in spec.COUNTERS:
+            cmds.read(spec.COUNTER_OFFSET[name])
+            cmds.read(spec.COUNTER_OFFSET[name] + 4)
+        for channel in channels:
+            for word in range(len(spec.CHANNEL_WORDS)):
+                cmds.read(spec.channel_address(channel, 4 * word))
+        cmds.end()
+
+        self.meta.update({
+            "peak": peak, "offsets": self.offsets, "settings": SETTINGS, "gates": GATES,
+            "line_amplitude": LINE_AMPLITUDE, "pulses": count, "ready_percent": READY_PERCENT,
+            "spacing": SPACING, "curve": {"codes_per_doubling": gen.CODES_PER_DOUBLING, "analog_delay": 0},
+            "checks": ["broadcast beside a readout with random back-pressure",
+                       "loop closed through the ADC lanes at the engine's live codes",
+                       "engine model on the records the readout took", "final peak position of every channel"],
+        })
+        log(f"{count} pulses on {spec.CHANNELS} channels over {LENGTH} clocks, PEAK {peak}, HALF_WIDTH "
+            f"{gen.half_width(peak)}")
+        return self
+
+    def save(self, folder):
+        os.makedirs(folder, exist_ok=True)
+
+        # Baseline and noise in stim.hex, the pulses alone in quarter steps in pulse.hex
+        data, valid, over = self.top.stim.lanes_words()
+        top_files.write_stim(os.path.join(folder, "stim.hex"), data, valid, over)
+        analog = np.array([lane.analog for lane in self.pulses.lanes])
+        steps = np.clip(np.rint(analog * PULSE_STEPS), 0, 0xFFFF).astype(np.int64)
+        with open(os.path.join(folder, "pulse.hex"), "w") as handle:
+            for column in steps.T:
+                handle.write(" ".join(f"{int(word):04x}" for word in column))
+                handle.write("\n")
+        self.top.cmds.save(os.path.join(folder, "top_cmds.txt"))
+
+        # The engine's accesses judged by the model, which needs no records to refuse a write
+        GainModel().run([], self.cmds.planned[0], self.cmds.clock)
+        self.cmds.save(os.path.join(folder, "cmds.txt"))
+        self.meta["end"] = self.cmds.clock
+        self.meta["top_end"] = self.top.cmds.clock
+        files.write_case_json(os.path.join(folder, "case.json"), self.meta)
+        log(f"case written to {folder}")
+        return 0
+
+
+def measure(folder):
+    figures = Figures()
+    meta = files.read_case_json(folder) or {}
+    report = check.Report(limit=20)
+    text = io.StringIO()
+    check.GainModel = Recorder
+    with redirect_stdout(text):
+        report, models = check.check_folder(folder, report)
+    figures.target("model_match", f"{report.errors} mismatches", "0", report.errors == 0)
+    for line in [line for line in text.getvalue().splitlines() if "MISMATCH" in line][:5]:
+        print(f"measure:   {line}", flush=True)
+    if not models or models[-1] is None or "offsets" not in meta:
+        figures.missing("system_final_peak", "the model or case.json could not be read")
+        return figures
+    model = models[-1]
+    strobes = files.read_codes(os.path.join(folder, files.CODES_LOG))[-1]
+    final = strobes[-1][2] if strobes else (spec.CODE_RESET,) * spec.CHANNELS
+    errors = []
+    for channel in range(spec.CHANNELS):
+        position = (1.0 + meta["offsets"][channel]) * gen.analog_gain(final[channel])
+        errors.append(position - 1.0)
+        batches = len(model.ends[channel])
+        print(f"measure: channel {channel}: start {100 * meta['offsets'][channel]:+.1f} %, code "
+              f"0x{final[channel]:04x} after {batches} batches, peak at {100 * (position - 1):+.2f} % of PEAK",
+              flush=True)
+    totals = model.counters()
+    print(f"measure: {totals['RECORDS']} records, {totals['WINDOWED']} windowed, {totals['BATCHES']} batches, "
+          f"{totals['UPDATES']} updates, {totals['SETTLE_SKIPS']} settle skips", flush=True)
+    worst = max(abs(error) for error in errors)
+    least = min(len(model.ends[channel]) for channel in range(spec.CHANNELS))
+    figures.target("system_final_peak", f"worst {100 * worst:.2f} % over {spec.CHANNELS} channels, "
+                   f"{least} batches or more each", "within 2 % from 10 % off", worst <= FINAL_ERROR)
+    return figures
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Write the gain system case or print its figure.")
+    parser.add_argument("action", choices=("case", "measure"))
+    parser.add_argument("folder")
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args(argv)
+    if args.action == "case":
+        return SystemCase(args.seed).build().save(args.folder)
+    try:
+        figures = measure(args.folder)
+    except (OSError, ValueError, KeyError) as fault:
+        print(f"measure: ERROR {fault}", flush=True)
+        print("FAIL gain system measurement: the run could not be read", flush=True)
+        return 1
+    if figures.missed or not figures.passed:
+        print(f"FAIL gain system measurement: {figures.missed} missed", flush=True)
+        return 1
+    print(f"PASS gain system measurement: {figures.passed} figures", flush=True)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
