@@ -14,7 +14,7 @@ from . import files
 from . import spec
 from .model import GainModel
 
-# Analog stage: gain doubles every CODES_PER_DOUBLING codes, and a new code
+# The analog gain doubles every CODES_PER_DOUBLING codes, and a new code
 # reaches the samples ANALOG_DELAY clocks after it shows on gain_code
 CODES_PER_DOUBLING = 512
 ANALOG_DELAY = 1024
@@ -36,7 +36,6 @@ PASSED_FLAGS = (spec.FLAG_RATIO_INVALID, spec.FLAG_AFTER_LOSS)
 SATURATED_TOTAL = (1 << 23) - 1
 
 PEAK = 40000
-RESET_GAP = 8
 
 
 def log(text):
@@ -181,7 +180,7 @@ class ClosedLoop:
         self.kinds = {"spectrum": 0, "other_class": 0, "rejected_flag": 0, "passed_flag": 0}
         self.meta = {"name": name, "seed": seed, "kind": "closed_loop", "checks": [], "marks": {}}
 
-    # Registers, each access given to the model as it is planned
+    # Give every access to the model as it is planned
     def write(self, address, data, strobe=0xF):
         access = self.cmds.write(address, data, strobe)
         self.model.access(access)
@@ -241,7 +240,7 @@ class ClosedLoop:
         self.read(spec.STATUS)
         self.cmds.end()
 
-    # Stream
+    # Records
     def poisson_samples(self, stop):
         """Sample clocks of every channel's Poisson train, merged in clock order."""
         samples = []

@@ -110,7 +110,7 @@ def rate_case(seed=1):
     test = gen.ClosedLoop("rate", seed, RATE, plans, spectrum)
     start = test.setup() + spec.L_REL + 64
 
-    # Windowed records first, each channel once a round, so batch ends fall in 16 consecutive records
+    # Send windowed records first, each channel once a round, so batch ends fall in 16 consecutive records
     slots = []
     clock = start
     while len(slots) < RATE_WINDOWED:
@@ -148,8 +148,8 @@ def conservation_case(seed=1):
         plan.start = start + 64
     stop = start + length
 
-    # Stops of single channels while their records pause, each partial batch read first, and the
-    # silent channel's partial batch read before it times out two ticks after its last batch end
+    # Stop single channels while their records pause, each partial batch read first, and read the
+    # silent channel's partial batch before it times out two ticks after its last batch end
     rng = np.random.default_rng([seed, 99])
     events = []
     for index, quiet in enumerate(np.linspace(start + 5000, stop - 20000, 12).astype(int)):
@@ -167,7 +167,7 @@ def conservation_case(seed=1):
             test.write(spec.TRACK, mask & ~(1 << channel))
             test.write(spec.TRACK, mask)
 
-    # Every channel's partial batch, then every channel stopped
+    # Read every channel's partial batch, then stop every channel
     for plan in plans.values():
         plan.stop = stop if plan.stop is None else plan.stop
     test.stream(test.poisson_samples(stop))
@@ -194,7 +194,7 @@ def host_case(seed=1):
     stop = slots[-1][2]
     mask = test.track_mask()
 
-    # Every mapped word, unmapped and misaligned words, and writes that take and that are refused
+    # Access every mapped word, unmapped and misaligned words, and make writes that take and that are refused
     words = list(range(0, spec.TIMEOUT + 4, 4)) + [spec.COUNTER_BASE + 4 * index for index in range(20)]
     words += [spec.channel_address(channel, 4 * index) for channel in range(spec.CHANNELS) for index in range(9)]
     words += [0x0040, 0x00D0, spec.channel_address(3, 0x24), spec.CHANNEL_END, 0xFFFC, 0x0002, 0x0413]

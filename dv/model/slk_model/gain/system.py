@@ -12,7 +12,6 @@ from .. import cases as top_cases
 from .. import channel as channel_model
 from .. import files as top_files
 from .. import generator as pulses
-from .. import spec as top_spec
 from . import check
 from . import files
 from . import generator as gen
@@ -88,13 +87,13 @@ class SystemCase:
         peak, clean = calibrate(config, self.seed)
         log(f"calibration: TOTAL {peak} for amplitude {LINE_AMPLITUDE} over {clean} clean pulses")
 
-        # Discriminator: short gates on every channel, readout ready most of the time
+        # Configure short gates on every channel and keep the readout ready most of the time
         self.top.cmds.at(4)
         self.top.configure_all(channels, config)
         self.top.start(channels)
         self.top.cmds.ready(READY_PERCENT)
 
-        # Pulses of the reference spectrum, each channel's line 10 % off
+        # Draw the reference spectrum with each channel's line 10 % off
         spectrum = gen.Spectrum(*SPECTRUM)
         count = 0
         for channel in channels:
@@ -106,7 +105,7 @@ class SystemCase:
                 count += 1
         self.top.finish(channels, LENGTH - 1500)
 
-        # Engine: the loop on every channel, its words read as it runs and at the end
+        # Run the loop on every channel and read its words as it runs and at the end
         cmds = self.cmds
         cmds.at(8)
         for name, value in SETTINGS.items():
@@ -149,7 +148,7 @@ class SystemCase:
     def save(self, folder):
         os.makedirs(folder, exist_ok=True)
 
-        # Baseline and noise in stim.hex, the pulses alone in quarter steps in pulse.hex
+        # Write the baseline and noise to stim.hex and the pulses alone, in quarter steps, to pulse.hex
         data, valid, over = self.top.stim.lanes_words()
         top_files.write_stim(os.path.join(folder, "stim.hex"), data, valid, over)
         analog = np.array([lane.analog for lane in self.pulses.lanes])
@@ -160,7 +159,7 @@ class SystemCase:
                 handle.write("\n")
         self.top.cmds.save(os.path.join(folder, "top_cmds.txt"))
 
-        # The engine's accesses judged by the model, which needs no records to refuse a write
+        # Judge the engine's accesses by the model, which needs no records to refuse a write
         GainModel().run([], self.cmds.planned[0], self.cmds.clock)
         self.cmds.save(os.path.join(folder, "cmds.txt"))
         self.meta["end"] = self.cmds.clock
