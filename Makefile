@@ -60,13 +60,13 @@ T ?= $(TESTS)
 # Everything CI runs, each step with the machine's cores
 JOBS ?= $(shell nproc)
 
+# Tests and measurements share one call, and so do coverage and the proofs, so the
+# long runs of one overlap the short runs of the other
 ci:
 	$(MAKE) lint
-	$(MAKE) -j$(JOBS) test test-top_registers_netlist-icarus
-	$(MAKE) -j$(JOBS) measure
 	$(MAKE) elab
-	$(MAKE) -j$(JOBS) coverage
-	$(MAKE) formal
+	$(MAKE) -j$(JOBS) test test-top_registers_netlist-icarus measure
+	$(MAKE) -j$(JOBS) coverage formal
 	$(MAKE) mutants MUTANT_JOBS=$(JOBS)
 
 # Lint every shipped build
@@ -236,14 +236,22 @@ include dv/coverage/coverage.mk
 FORMAL :=
 include $(sort $(wildcard dv/formal/*/formal.mk))
 
-formal:
+# Each proof runs as a target of its own, so make -j runs them side by side
+define formal_rules
+formal-run-$(1):
+	@mkdir -p $(BUILD)/formal; echo "formal: $(1)"; \
+	if sby -f -d $(BUILD)/formal/$(1) $($(1)_SBY) > $(BUILD)/formal/$(1).log 2>&1; then \
+	  echo PASS > $(BUILD)/formal/$(1).result; echo "PASS formal $(1)"; \
+	else echo FAIL > $(BUILD)/formal/$(1).result; echo "FAIL formal $(1) (log $(BUILD)/formal/$(1).log)"; fi
+
+.PHONY: formal-run-$(1)
+endef
+
+$(foreach name,$(FORMAL),$(eval $(call formal_rules,$(name))))
+
+formal: $(addprefix formal-run-,$(FORMAL))
 	@[ -n "$(strip $(FORMAL))" ] || { echo "FAIL formal: no proofs registered"; exit 1; }
-	@mkdir -p $(BUILD)/formal; pass=0; fail=0; \
-	$(foreach name,$(FORMAL),echo "formal: $(name)"; \
-	  if sby -f -d $(BUILD)/formal/$(name) $($(name)_SBY) > $(BUILD)/formal/$(name).log 2>&1; then \
-	    pass=$$((pass + 1)); echo "PASS formal $(name)"; \
-	  else fail=$$((fail + 1)); echo "FAIL formal $(name) (log $(BUILD)/formal/$(name).log)"; fi; ) \
-	echo "formal: $$pass passed, $$fail failed"; [ $$fail -eq 0 ]
+	$(call summarize,$(foreach name,$(FORMAL),$(BUILD)/formal/$(name).result),formal)
 
 # Synthesis at the slow corner
 ASAP7 := $(or $(FLOW_HOME),/opt/orfs/flow)/platforms/asap7
