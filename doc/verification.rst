@@ -94,6 +94,19 @@ the team simulator and Verilator only, because Icarus has no concurrent
 assertions. The checks that matter are also made procedurally in the
 bus-functional models, so an Icarus run still catches them.
 
+A failing run ends by itself after 100 errors. The testbench stops with
+``FAIL slk_tb_top: 100 errors, error limit reached`` once its own checks
+have counted 100, and both simulators end a run at their 100th error, failed
+assertions included (``ERROR_LIMIT`` in the ``Makefile``, passed to the team
+simulator in ``tools/tools.mk`` and to Verilator as
+``+verilator+error+limit+100``). When the team simulator ends a run at its
+limit, the testbench still prints ``FAIL slk_tb_top: ended by the simulator
+before the verdict``. Verilator aborts at its limit without that line, and
+the ``FAIL`` line of the make target gives the verdict. Below its limit
+Verilator runs on past a failed assertion and exits with 0, so a run also
+fails when its log holds an error line of either simulator. The analyzer's
+testbench and the merger's unit testbench stop the same way.
+
 Icarus cannot read the interface ports between the units. For Icarus the
 design is first elaborated by Yosys with the slang front end and written out
 as one flat module, ``slk_top_netlist``, with the RAM macros left as black
@@ -955,8 +968,8 @@ request signals and the source's beats stable until the handshake.
    * - ``irq``
      - low in every clock with ``rst_n`` low, never unknown
    * - whole run
-     - the cycle limit (``+max_clocks``) is not reached, and every write to
-       the three logs succeeded
+     - the cycle limit (``+max_clocks``) is not reached, fewer than 100
+       errors were counted, and every write to the three logs succeeded
        (the team simulator does not report a failed write)
 
 The specification fixes the wait states of registers and histogram windows
@@ -1365,3 +1378,1003 @@ rows took 14 minutes of wall time and 25 minutes of processor time, and the
 run of the eight rows with their new tests took 4 minutes of wall time and
 7 minutes of processor time. Every row ran on Verilator, with the baseline
 of each test run first. Of the 30 rows, 29 are killed and m060 is waived.
+
+Gain-stabilization engine
+-------------------------
+
+The engine is verified at the ports of ``slk_gain_top`` by its own testbench,
+``slk_tb_gain_top``, and the transaction-level model in ``slk_model.gain``.
+For each case the case builder writes the register commands and the stream
+beats, each with its clock, and runs the model on them to judge every access,
+so a refused write is given as ``WE``, a refused read as ``RE`` and the others
+as ``W`` and ``RL``. A case also says which of its writes it means to be
+refused, and the builder writes no command file when the model judges one of
+them otherwise. The testbench
+replays both, checks the bus protocols and the fixed wait states in every
+clock, and logs every completed APB access, every beat the engine takes, every
+change of ``irq`` and every clock with a ``gain_strobe`` bit high. The checker
+then runs the model on what was logged and compares every read, every
+``pslverr``, every ``irq`` change and every strobe with its codes. A run
+passes only when the simulator, the testbench and the checker all pass. The
+bound checkers of ``rtl/slk_gain_checkers.f`` are compiled into every team
+simulator and Verilator run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - What it runs
+   * - ``make test``
+     - the engine's cases with the other tests
+   * - ``make test-gain``
+     - every engine case on both simulators and both seeds, with its check
+   * - ``make test-gain_<case>``
+     - one case on its simulators and seeds, for example
+       ``make test-gain_settle_edges``
+   * - ``make check-gain_<case>-<simulator>-<seed>``
+     - one run and its check
+   * - ``make test-gain-icarus``
+     - every engine case at seed 1 on Icarus through a written-out netlist
+
+The case files are written into ``build/gain/cases/<case>/`` by
+``python -m slk_model.gain.cases <case> <folder>``, and
+``python -m slk_model.gain.cases list`` names the cases. A run leaves
+``run.log``, ``gain_apb.txt``, ``beats_log.txt``, ``irq.txt``,
+``codes_log.txt``, the checker's log ``slk_model.gain.check.log``, links to
+the case files and ``result`` in
+``build/test/gain_<case>/<simulator>/<seed>/``.
+
+Testbench modules
+~~~~~~~~~~~~~~~~~
+
+The engine's testbench reuses the block's sequencer, the APB monitor and the
+analyzer's stream source, loggers and stream monitor. It has its own APB
+master, because the log of accesses has its own name, and a logger for the
+gain codes. The same files run on all three simulators.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Role
+   * - ``slk_tb_gain_top``
+     - clock, ``slk_gain_top``, cycle limit, progress, end of run and verdict
+   * - ``slk_tb_sequencer``
+     - reads ``cmds.txt``, owns ``rst_n`` and the clock count *t*, and gives
+       every access 4 clocks
+   * - ``slk_tb_gain_apb_master``
+     - APB transfers that wait for ``pready``, check exactly 2 wait states
+       and ``pslverr``, randomize ``pprot`` and write ``gain_apb.txt``
+   * - ``slk_tb_axis_source``
+     - replays ``beats.txt`` on the AXI4-Stream input
+   * - ``slk_tb_beat_logger``, ``slk_tb_irq_logger``
+     - write ``beats_log.txt`` and ``irq.txt``
+   * - ``slk_tb_gain_code_logger``
+     - writes ``codes_log.txt`` and flags a code that changes without its
+       strobe
+   * - ``slk_tb_apb_monitor``, ``slk_tb_analyzer_axis_monitor``,
+       ``slk_tb_gain_port_monitor``
+     - concurrent assertions and cover points on the ports, bound in by
+       ``slk_tb_gain_bind.sv``
+   * - ``slk_tb_gain_netlist``
+     - ``slk_gain_top`` wrapper around the netlist that Yosys writes for
+       Icarus
+
+Files
+~~~~~
+
+The clock count *t* is the specification's clock number. It restarts at 0
+after every ``RESET``, and every log gets a line ``RESET`` when a commanded
+reset starts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Written by
+     - Contents
+   * - ``cmds.txt``
+     - case builder
+     - the block's command language with the engine's addresses
+   * - ``beats.txt``
+     - case builder
+     - ``<t> <tlast> <tdata>`` per beat, ``tdata`` as 32 hex digits with bit
+       127 first, and ``RESET`` where the next reset segment starts
+   * - ``case.json``
+     - case builder
+     - name, seed, what the case covers and the clocks it marks
+   * - ``gain_apb.txt``
+     - testbench
+     - ``<setup t> <ready t> <W|R> 0x<addr> 0x<data> 0x<strb> <pslverr>`` per
+       completed access
+   * - ``beats_log.txt``
+     - testbench
+     - ``<t> <tlast> <tdata>`` per transferred beat
+   * - ``irq.txt``
+     - testbench
+     - ``<t> <level>`` whenever ``irq`` in clock *t* differs from the clock
+       before
+   * - ``codes_log.txt``
+     - testbench
+     - ``<t> <mask> <codes>`` for every clock with a ``gain_strobe`` bit high,
+       the mask as 4 hex digits and ``gain_code`` as 64 hex digits, channel 15
+       first
+
+A record's clock *t*\ :sub:`r` is the clock of its second beat. The source
+raises ``s_axis_tvalid`` in a beat's clock, so a record placed at
+*t*\ :sub:`r` arrives exactly then. A case places a write's ``pready`` in a
+chosen clock by starting the write 3 clocks before it.
+
+Checks on every run
+~~~~~~~~~~~~~~~~~~~
+
+These checks do not depend on the model. They are made procedurally in the
+bus-functional models and the code logger, so Icarus makes them too. The
+monitors repeat them as concurrent assertions on the team simulator and
+Verilator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interface
+     - Check
+   * - input files
+     - every line of ``cmds.txt`` and ``beats.txt`` parses, ``END`` is
+       present, and no beats are left in a segment the run never reached
+   * - APB
+     - ``pready`` after exactly 2 wait states for every address, mapped or
+       not, with the worst case printed
+   * - APB
+     - ``pready`` and ``pslverr`` only in an access phase and low in reset,
+       ``pslverr`` only with ``pready``, ``pslverr`` as ``W``, ``WE`` or
+       ``RE`` expects, and known read data
+   * - AXI4-Stream
+     - ``s_axis_tready`` high in every clock out of reset and low in every
+       clock with ``rst_n`` low
+   * - gain codes
+     - in reset every strobe low and every code ``CODE_RESET``, every strobe
+       high with every code ``CODE_RESET`` in clock 0, and a code that changes
+       only in a clock with its strobe
+   * - ``irq``
+     - low in every clock with ``rst_n`` low, never unknown
+   * - whole run
+     - the cycle limit (``+max_clocks``) is not reached, and every write to
+       the four logs succeeded
+
+Cases
+~~~~~
+
+Every case below runs in ``make test`` on the team simulator and on Verilator
+with seeds 1 and 2. The seeds change the random start state of
+``slk_gain_top`` on the team simulator, Verilator's start values and
+``pprot``. The case files are the same for every seed. Where a case allows,
+records come back to back or with random gaps of 1 to 12 clocks, with random
+classes and flags that pass the reset masks, and random contents in every
+field the engine ignores. Each case ends by reading ``STATUS``, every global
+register, every counter and every channel's registers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Covers
+   * - ``gain_registers``
+     - every register's reset value, clamped settings read back, partial and
+       zero ``pstrb``, read-only words written with every byte and with
+       none, unmapped and misaligned addresses, counter words read low then
+       high, high alone and low of one counter before the high of another
+       under traffic
+   * - ``gain_first_clock``
+     - an APB access and a stream beat in clock 0 after the power-up reset,
+       a 16-clock commanded reset and a one-clock reset, the last with a
+       ``CODE`` write in clock 0
+   * - ``gain_window_edges``
+     - *E* at *P* - *H* - 1, *P* - *H*, *P* - 1, *P*, *P* + *H* - 1 and
+       *P* + *H* on every channel, with *H* from 0 to several thousand and
+       batches ending on the edges
+   * - ``gain_window_extremes``
+     - windows at both ends of the signed ``TOTAL`` field, *H* of
+       0xFFFFFFFF and bounds past 32 bits on both sides
+   * - ``gain_peak_outside``
+     - a peak 20 % above ``PEAK``, outside both windows, then background
+       that fills every batch with more counts on the left, until the run
+       guard holds the code
+   * - ``gain_limits_slew``
+     - steps capped at ``MAX_STEP``, clamps at ``CODE_MIN`` and ``CODE_MAX``
+       and at codes 0 and 0xFFFF, ``AT_LIMIT`` set and cleared, ``LIMIT`` and
+       ``irq``
+   * - ``gain_code_outside_limits``
+     - codes above ``CODE_MAX`` and below ``CODE_MIN`` after limit writes,
+       batches that push them away (held) and toward the limits (by at most
+       ``MAX_STEP``)
+   * - ``gain_polarity``
+     - the same batches with ``POLARITY`` 0, 1 and 0 again, for both signs
+       of *e*
+   * - ``gain_negative_rounding``
+     - *e* from -16 to 16 with four gain and shift pairs whose steps are
+       fractions of a code, so steps round toward zero for both signs and
+       fraction-only updates strobe nothing
+   * - ``gain_settle_edges``
+     - records ``SETTLE`` - 2 to ``SETTLE`` + 1 clocks after an acting batch
+       end and ``SETTLE`` - 1 and ``SETTLE`` clocks after a ``CODE`` write,
+       then ``SETTLE`` of 0, 1 and 2
+   * - ``gain_same_channel_spacing``
+     - records of one channel two and four clocks after an acting batch end
+       with ``SETTLE`` of 2, 3, 4, 5 and 64
+   * - ``gain_readout_stall``
+     - stalls of 4,095, 4,096, 5,000 and 8,000 clocks after batch ends, each
+       followed by a burst of queued records, across the reset ``SETTLE``
+   * - ``gain_run_guard``
+     - runs of ``RUN_LIMIT`` - 1 ended by a change of sign and by a locked
+       batch, a run that reaches the limit, release by clearing and setting
+       ``TRACK``, ``RUN_LIMIT`` 0 and 1
+   * - ``gain_writes_while_running``
+     - ``CTRL``, ``TRACK`` and ``STATUS`` writes under traffic on all
+       channels, refused ``POLARITY`` and ``SETTLE`` writes, ``ENABLE``
+       cleared and set in the clocks of records
+   * - ``gain_track_at_batch_end``
+     - ``TRACK`` cleared in the clock of the channel's batch end and 1, 10,
+       11 and 12 clocks after it, and set and cleared in the clock of one of
+       its records
+   * - ``gain_code_after_track_clear``
+     - a ``CODE`` write right after ``TRACK`` is cleared with the channel's
+       update in the loop, and a ``CODE`` write whose strobe falls in the
+       clock of another channel's update
+   * - ``gain_consecutive_batch_ends``
+     - two channels and then all sixteen ending batches in consecutive
+       records
+   * - ``gain_tracking_edges``
+     - a record in the clock of the ``TRACK`` write and in the clocks its
+       channel starts and stops tracking
+   * - ``gain_timeout_at_batch_end``
+     - a batch end in a tick clock with ``TIMEOUT`` = 1, silent channels
+       timing out together, a record in a timeout clock, repeated timeouts,
+       ``TICKS`` read back and ``TIMEOUT`` = 2
+   * - ``gain_framing``
+     - both framing errors and resync, disabled and enabled, the sticky bit
+       and ``irq``, and a ``STATUS`` clear in the clock of a new error
+   * - ``gain_refused_writes``
+     - every refused write with every byte and with ``pstrb`` = 0: codes
+       outside the limits, crossed limits, global settings while enabled,
+       channel settings and ``CODE`` while the ``TRACK`` bit is set
+   * - ``gain_reset_mid_traffic``
+     - commanded resets of 16 and 3 clocks under traffic on all channels,
+       with batches and updates under way, and operation after each
+   * - ``gain_deadband_edges``
+     - batches ending with \|\ *e*\ \| at ``DEADBAND`` and at the next even
+       value, the last record on either side, for ``DEADBAND`` of 3, 4, 5,
+       16 and 0xFFFF
+   * - ``gain_run_saturation``
+     - two channels through more than 255 acting batches of one sign with the
+       run guard off, then with ``RUN_LIMIT`` at 255
+
+Gain loop unit testbench
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``slk_gain_loop_tb`` drives the loop's configuration and update interfaces
+directly and checks it against a reference loop of its own, written from the
+specification's section Loop. Two loops take the same stimulus, one of 16
+channels and one built with four, whose other channels must hold
+``CODE_RESET`` and never strobe after clock 0. In every clock the testbench
+compares each channel's accumulator, ``gain_code``, ``AT_LIMIT`` and
+``gain_strobe`` with the reference, and the ``update`` and ``limit`` count
+strobes in the clock before the new code shows. While ``rst_n`` is low,
+``gain_strobe`` must be low, and every code and accumulator must hold its
+reset value from the second reset clock.
+
+The directed cases run the step at every limit of its settings (``LOOP_GAIN``
+0, 1 and 255, ``LOOP_SHIFT`` 0, 8 and 15, ``MAX_STEP`` 0, 1 and full, an
+imbalance of 2\ :sup:`15` of either sign) for both polarities. They also
+cover the rounding toward zero of negative steps, moves that change only
+the fraction, the accumulator's clamps at 0 and 0xFFFF, and codes above
+``CODE_MAX`` and below ``CODE_MIN`` that move toward their limits by at most
+``MAX_STEP`` and never away. Updates of 16 channels come two clocks apart.
+A tracking clear cancels an update in each clock from *t*\ :sub:`b` +
+``L_TRACK`` to *t*\ :sub:`b` + ``L_UPDATE`` - 1, alone or with a code load,
+and not in *t*\ :sub:`b` + ``L_UPDATE``. Resets come with updates and a
+code load in flight. About 200,000 clocks of random updates, code loads,
+limit changes, tracking drops and setting changes follow. The run fails
+if some outcome (a code change, a fraction-only move, an unchanged code, a
+clamp, a cancel, a code load) never happened.
+
+Gain tracker unit testbench
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``slk_gain_tracker_tb`` offers records of a channel and side in record time.
+It turns the selected ones into hits ``L_HIT`` clocks later, and drives
+``enable``, ``tracking``, the settings and code loads live. A reference
+tracker of its own applies every clock's events in the specification's order
+of events. Two trackers take the same stimulus, one of 16 channels and one
+built with four. In every clock the testbench compares ``update`` with the
+reference, the count strobes with the reference of ``L_COUNT`` - 1 clocks
+before, and every channel's ``STATE``, ``LAST``, ``COUNT`` and ``BATCHES``
+with the reference of ``L_COUNT`` clocks before.
+
+The directed cases cover records two and four clocks after an acting batch
+end for ``SETTLE`` 0 to 4, and records ``SETTLE`` - 1 and ``SETTLE`` clocks
+after a batch end and after a code load, with tracking starting after the
+load. A settle keeps the ``SETTLE`` of its start. ``DEADBAND`` is tested with
+\|\ *e*\ \| equal to it and to one more, and the run guard below and at ``RUN_LIMIT``
+3, at 1, and at 255 after a run held at 255 with the guard off. Runs end
+at a sign change and at a locked batch. Tracking stops in each clock after
+a batch end, up to the first that no longer cancels the update, and starts
+in the clock of a record. Sixteen channels end their batches in
+consecutive records, and one batch holds 2\ :sup:`15` records. At
+successive ticks, ``TIMEOUT`` 0 lets ``TICKS`` count, ``TIMEOUT`` 1 meets a
+batch end, a record, a start and a stop in the tick clock and repeats, and
+``TIMEOUT`` 2 needs two ticks. Random traffic over one more tick follows,
+with random settings, tracking drops and code loads. A run takes about
+610,000 clocks, under 30 s on either simulator.
+
+Model and checker
+~~~~~~~~~~~~~~~~~
+
+The subpackage ``slk_model.gain`` models ``slk_gain_top`` at the transaction
+level. It takes the beats that were transferred, with their clocks, and the
+completed APB accesses, with their setup and ``pready`` clocks, and applies
+them in the order of the specification's section Order of events. Only the
+clocks in which something happens are computed, so a run of a million
+records takes well under a minute. Counters, sticky bits and the channel
+words that show ``L_COUNT`` clocks late are kept as a queue of changes,
+which gives every read the register contents of the clock before its
+``pready``. The model gives every value read and every ``pslverr``, every
+clock with a ``gain_strobe`` bit high with its mask and all 16 codes, every
+change of ``irq``, and the code in force in any past clock, which the
+closed-loop generator uses to scale the energies it draws.
+
+``python -m slk_model.gain.check <run folder>`` splits ``beats_log.txt``,
+``gain_apb.txt``, ``irq.txt`` and ``codes_log.txt`` at their ``RESET`` lines
+and runs the model on each reset segment with what the engine received.
+It compares the wait states, ``pslverr`` and data of every access, the mask
+and codes of every strobe clock and every ``irq`` change before the
+segment's ``RESET`` or ``END`` clock, and checks that every access of
+``cmds.txt`` was made. At the end of each segment it checks the two rules of
+the specification's section Counters on the model's totals. It also checks
+them on the last counter reads when all the counters were read, low word
+first, after the last record and write. A check that a case does not need
+is named in ``skip_checks`` in ``case.json``. The checker then prints that
+it was not compared. A missing or unparsed file fails the run. The last line
+of the log starts with ``PASS`` or ``FAIL``, and at most 200 mismatches are
+printed.
+
+The self-tests in ``tests/test_gain.py`` check the model alone against the
+specification's rules. These include the window edges over the whole
+signed range and the rounding toward zero of negative steps. They also cover
+the move clamp of a code outside new limits, the settle edges at ``SETTLE`` - 1
+and ``SETTLE``, and records two clocks apart across an acting batch end. The
+run guard is tested below and at ``RUN_LIMIT``, as is a timeout tick in the
+clock of a batch end. An update must be cancelled by a ``TRACK`` clear at
+*t*\ :sub:`b` + ``L_UPDATE`` - 2 and not at *t*\ :sub:`b` + ``L_UPDATE`` - 1.
+The tests also cover refused writes, the ``L_COUNT`` delay of counters and
+state words, and the shared holding register. Random traffic on four
+channels checks the conservation rules, and a run written from the model
+itself must pass the checker and fail it after three changes. You run them
+from ``dv/model`` with ``python -m unittest tests.test_gain -v``.
+
+Closed-loop generator
+~~~~~~~~~~~~~~~~~~~~~
+
+``slk_model.gain.generator`` plays the detector and the discriminator at the
+transaction level, so the engine can be run in its loop without the
+discriminator. Every channel draws Poisson sample clocks, and each record
+arrives ``L_REL`` (416) clocks after its sample, or two clocks after the
+record before when the stream is busy. Its ``TOTAL`` is drawn from a
+reference spectrum and scaled by the position of the channel's line:
+
+   *E* = ``PEAK`` *l* (1 + *o*) *d*\ (*t*) *G*\ (*c*)
+
+with *l* the drawn light in units of the line, *o* the channel's starting
+gain error, *d*\ (*t*) the detector gain and *G*\ (*c*) the analog gain of
+the code *c* that ``gain_code`` showed ``ANALOG_DELAY`` clocks before the
+sample. The generator drives ``GainModel`` incrementally in clock order, so
+the code it reads is always the model's own code for that clock. The beats it
+writes (``beats.txt``, with their arrival clocks) and the register sequence
+(``cmds.txt``, ``case.json``) are replayed by ``slk_tb_gain_top``, and the
+normal model check then requires the engine to produce the same codes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Code-to-gain curve
+     - *G*\ (*c*) = 2\ :sup:`(c - 0x8000) / 512`, 0.135 % per code
+   * - Analog settling delay (``ANALOG_DELAY``)
+     - 1,024 clocks
+   * - Line
+     - Gaussian at 1, sigma 0.034 (8 % FWHM)
+   * - Background
+     - exponential, decay length 1/3, density at 1 equal to 20 % of the
+       line's height
+   * - Range drawn
+     - chosen per case so that both windows always lie inside it; the
+       generator fails a case otherwise
+   * - ``HALF_WIDTH``
+     - 2 sigma of ``PEAK``; ``PEAK`` = 40,000
+   * - Records rejected
+     - 5 % of class 1 to 3 (``CLASS_MASK`` = 0x1), 5 % with a flag of the
+       reset ``FLAG_REJECT_MASK`` (pile-up with a summed energy, the three
+       saturations at full scale, bad sample, unsettled baseline, channel
+       fault), and 2 % with ``RATIO_INVALID`` or ``AFTER_LOSS``, which pass
+
+A channel can stop after a number of its own batches, or some batches after
+its run guard fired, both judged from the model as it runs. A drift starts
+at a given batch count and is paced by the channel's last ten batches, so
+the detector gain changes by the planned amount over the planned number of
+batches. You write a case with
+``python -m slk_model.gain.generator <case> <folder>``.
+
+Measurements
+~~~~~~~~~~~~
+
+``make measure-gain`` runs every figure below, and ``make measure`` runs it
+with the others. Each target ``measure-gain_<case>`` first runs its case on
+the team simulator and the model check, then
+``python -m slk_model.gain.measure <case> <run folder>``. This runs the
+model check again with a model that keeps every batch end. Each figure is
+printed as ``measure: NAME RESULT (target TARGET) PASS`` or ``MISS``, and the
+last line is ``PASS`` or ``FAIL``. A miss, a figure without a value or a
+model mismatch fails the target. The positions of the line come from the
+codes in the engine's own ``codes_log.txt``, through the same curve and
+delay as the generator.
+
+Rate (``measure-gain_rate``). Records come back to back, one every two
+clocks, on all 16 channels with ``BATCH_LOG2`` = 4 and ``SETTLE`` = 0. The
+first 1,024 records are windowed and take the channels in turn, so every
+channel ends its batches in 16 consecutive records. The remaining 58,976
+records take the channels in a random order each round. Every counter read
+at the end must equal the model's, ``RECORDS`` must equal the records
+framed in the beat log, and the code changes logged, those of the model and
+``UPDATES`` must be equal.
+
+Conservation (``measure-gain_conservation``). Eight channels track the
+spectrum with ``BATCH_LOG2`` = 6, ``SETTLE`` = 1,500 and ``TIMEOUT`` = 2.
+Twelve times, one channel's records pause while its ``COUNT`` is read and
+its ``TRACK`` bit cleared and set. A ninth channel falls silent and times
+out, and a tenth does not track. At the end every ``COUNT`` is read and
+``TRACK`` is cleared. ``RECORDS`` must equal the framed records and the sum
+of the unselected records (counted from the fields and the ``TRACK``
+writes, without the model), ``SETTLE_SKIPS``, ``OUT_OF_WINDOW`` and
+``WINDOWED``. ``WINDOWED`` must equal 2\ :sup:`6` ``BATCHES`` plus the
+``COUNT`` words read before each stop, timeout and the final stop.
+
+Host access (``measure-gain_host``). Records come every two clocks on all
+channels while every mapped word, seven unmapped or misaligned words,
+accepted writes and refused writes are accessed back to back. Every access
+must complete with exactly two wait states.
+
+Closed loop (``measure-gain_loop``, ``measure-gain_lost``,
+``measure-gain_drift``). The engine runs with the settings below. With them
+the spectrum gives a capture edge at +13.7 % (the highest gain error at which
+the imbalance still lowers the gain) and a lock point at +0.16 %, where the
+falling background balances the line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+     - Reason
+   * - ``BATCH_LOG2``
+     - 10
+     - as the target asks
+   * - ``LOOP_GAIN``, ``LOOP_SHIFT``
+     - 185, 5
+     - a loop gain of 0.5 per batch near lock: 0.31 % rms over a drift
+   * - ``MAX_STEP``
+     - 0x1000 (16 codes, 2.2 %)
+     - caps the first steps of a capture without slowing it
+   * - ``SETTLE``
+     - 2,048
+     - ``L_UPDATE``, ``ANALOG_DELAY``, ``L_REL`` and a margin for a busy
+       stream
+   * - ``RUN_LIMIT``
+     - 32
+     - above the 17 batches of a capture from +12.9 % and never reached
+       while a drift is followed
+   * - ``DEADBAND``
+     - 0
+     - every batch acts
+
+``loop`` starts channel 0 at +10 %, channel 1 at -10 % and channel 2 at
++12.9 %, 0.8 points inside the capture edge, and runs 36 batches each.
+``lost`` starts channel 3 at +20 %. ``drift`` starts channel 0 at +10 %
+and, from its 30th batch, raises the detector gain by 5 % over 100 batches.
+A capture counts the batches after which every later batch end sees the
+line within 1 % of ``PEAK``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+     - Target of make
+   * - records counted at one every two clocks
+     - all
+     - 60,000 of 60,000, largest gap 2 clocks
+     - ``measure-gain_rate``
+   * - batch ends two clocks after another channel's
+     - at least 15
+     - 77
+     - ``measure-gain_rate``
+   * - code changes against the model and ``UPDATES``
+     - equal
+     - 678, 678 and 678
+     - ``measure-gain_rate``
+   * - counters against the model
+     - all equal
+     - 10 of 10 (rate and conservation)
+     - ``measure-gain_rate``, ``measure-gain_conservation``
+   * - every framed record counted once
+     - equal
+     - 93,693 = 15,193 + 13,329 + 50,598 + 14,573
+     - ``measure-gain_conservation``
+   * - ``WINDOWED`` against batches and discarded counts
+     - equal
+     - 14,573 = 64 x 218 + 621
+     - ``measure-gain_conservation``
+   * - wait states under full traffic
+     - 2
+     - 2 to 2 over 19,999 accesses (618 writes, 1,030 refused)
+     - ``measure-gain_host``
+   * - capture from +10 %
+     - within 1 % in at most 30 batches
+     - 8 batches (``loop``), 8 batches (``drift``)
+     - ``measure-gain_loop``, ``measure-gain_drift``
+   * - capture from -10 %
+     - within 1 % in at most 30 batches
+     - 7 batches
+     - ``measure-gain_loop``
+   * - capture from +12.9 %, inside the capture range
+     - within 1 % in at most 30 batches
+     - 17 batches
+     - ``measure-gain_loop``
+   * - ``NO_PEAK`` during the captures
+     - never
+     - never
+     - ``measure-gain_loop``
+   * - start at +20 %, outside the capture range
+     - ``NO_PEAK``, ``LOST``, code held off its limits
+     - guard at batch 32 with the line at +29.1 %, code 0x8036 held, not
+       at a limit
+     - ``measure-gain_lost``
+   * - worst error over 100 batches of 5 % drift
+     - at most 1 %
+     - 0.62 %
+     - ``measure-gain_drift``
+   * - rms error over those batches
+     - at most 0.5 %
+     - 0.312 %
+     - ``measure-gain_drift``
+   * - ``NO_PEAK`` during the drift
+     - never
+     - never
+     - ``measure-gain_drift``
+
+Each case is written from seed 1 only, so a figure is one draw. The
+captures and the drift were also run with an earlier, eight times flatter
+curve and ``LOOP_SHIFT`` = 2, with the same outcome.
+
+System test
+~~~~~~~~~~~
+
+``slk_tb_gain_system`` joins ``slk_top`` and ``slk_gain_top`` by the
+broadcast connection beside a readout with random back-pressure (ready
+75 % of clocks), as the analyzer's system test does. The loop closes through
+the ADC lanes. ``stim.hex`` holds each lane's baseline and noise, and
+``pulse.hex`` the pulses alone, in quarter steps. In every clock
+``slk_tb_gain_system_lanes`` adds each pulse sample times the gain that the
+channel's present ``gain_code`` gives, through the same curve and without
+an analog delay. The discriminator's commands are in ``top_cmds.txt`` and
+the engine's in ``cmds.txt``.
+
+``python -m slk_model.gain.system case <folder>`` writes the case. Every
+channel draws gamma pulses from the reference spectrum, 60 to 100 clocks
+apart, with its line 10 % above (even channels) or below (odd channels) the
+amplitude that gives ``PEAK``. ``PEAK`` (24,332) is the median ``TOTAL``
+that the discriminator's model gives for clean pulses at the nominal
+amplitude with the short gates below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+   * - Gates
+     - ``pre`` 4, ``short`` 8, ``tail`` 6, ``long`` 32, ``holdoff`` 16,
+       ``tail_window`` 0
+   * - Pulses
+     - 2,000 LSB for the line, 0.66 to 1.25 of it, gamma shape
+   * - Length
+     - 200,000 clocks
+   * - ``BATCH_LOG2``, ``LOOP_GAIN``, ``LOOP_SHIFT``, ``MAX_STEP``
+     - 5, 110, 0, 0x1800 (a loop gain of 0.3 per batch)
+   * - ``SETTLE``, ``RUN_LIMIT``, ``DEADBAND``
+     - 1,024, 32, 0
+
+The test is registered in ``make test`` as ``system_gain`` on the team
+simulator and Verilator, seed 1. It passes when the testbench passes and the
+normal gain check passes on the engine's logs. The discriminator's own
+check is not run, because its input depends on the codes and is not in
+``stim.hex``. ``make measure-gain_system`` prints the final position of
+every channel's line from its last code and requires every channel to end
+within 2 % of ``PEAK``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+     - Target of make
+   * - final peak position, every channel from 10 % off
+     - within 2 %
+     - worst +1.25 % (channel 13), 20 to 26 batches per channel
+     - ``measure-gain_system``
+   * - model check on the engine's logs
+     - no mismatch
+     - 0 on the team simulator and Verilator
+     - ``make test T=system_gain``
+
+The run covers 202,697 clocks, with 38,662 records reaching the engine on the
+team simulator (38,792 on Verilator, whose back-pressure is drawn
+differently) and 372 batches. It takes under a minute on either simulator.
+The final positions average +0.46 % over the 16 channels, above the
++0.16 % lock point of the spectrum. A batch of 32 records leaves 0.5 % rms
+per channel, so a wider loop gain (150 was tried first, worst +1.56 %)
+brings the worst channel too close to the target.
+
+Proofs
+~~~~~~
+
+The gain engine's record input, tracker and loop are proven together in
+``dv/formal/gain/`` at a reduced size: four channels (``NUM_CHANNELS`` = 4
+on the tracker and the loop) and the shortest batch of 16 records. Every
+datapath width is the delivered one. The record stream is free, and the
+registers are replaced by their write rules, so the settings are free but
+change only as a host can change them: one write every fourth clock at most,
+global settings only while ``ENABLE`` is 0, a channel's settings and its
+``CODE`` only while its ``TRACK`` bit is 0, and ``CODE_MIN`` never above
+``CODE_MAX``. You run them with ``make formal``, next to the analyzer and
+merger proofs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Kind
+     - What it proves
+   * - ``gain_updates``
+     - k-induction of depth 16
+     - every finished batch whose imbalance exceeds ``DEADBAND``, that the
+       run guard does not hold and whose channel keeps tracking to the
+       update, gives exactly one update of its own channel with its
+       imbalance, and no other update is sent; no update names a channel
+       whose ``GUARD`` is set before or after its batch
+   * - ``gain_loop``
+     - k-induction of depth 16
+     - the loop changes an accumulator only for an update whose channel
+       tracked from the update to the write, or for a host ``CODE`` write;
+       ``UPDATES`` strobes exactly for loop writes that change the code
+   * - ``gain_loop_value``
+     - k-induction of depth 16
+     - each loop write stores the accumulator of the specification's step
+       and clamp, and ``LIMIT`` strobes exactly for clamped writes
+   * - ``gain_codes``
+     - k-induction of depth 16
+     - outside a host write an accumulator moves by at most ``MAX_STEP`` and
+       never away from [``CODE_MIN``, ``CODE_MAX``]; ``gain_code`` changes
+       only with its strobe; channels 4 to 15 keep ``CODE_RESET``
+   * - ``gain_records``
+     - k-induction of depth 16
+     - every selected record is counted exactly once, as a settle skip, out
+       of window or windowed
+   * - ``gain_cover``
+     - cover within 60 clocks
+     - an update reaches the loop and changes a code
+
+All six tasks pass in ``make formal`` (15 passed, 0 failed with the analyzer
+and merger proofs). ``gain_codes``, ``gain_loop_value`` and ``gain_cover``
+take 2 to 5 minutes each on a loaded machine, the others under a minute.
+The cover reaches an update in clock 41 and its code change in clock 48.
+
+A batch end is observed where the registers show it: the channel's
+``BATCHES`` count steps ``L_COUNT`` clocks after the batch end, ``LAST``
+gives its imbalance, and the state of the clock before gives the guard and
+run as the batch found them. The induction is closed by invariants on the
+tracker's channel counters (batch total equal to the side counts, the total
+below the batch size, the imbalance equal to their difference, an empty
+batch in a channel that does not track, a run below ``RUN_LIMIT`` while the
+guard is clear).
+
+The same properties are concurrent assertions in the checker
+``slk_gain_engine_checker``, bound to ``slk_gain_top`` and listed with the
+engine's checkers, so every gain testbench run checks them on 16 channels. The
+case ``gain_settle_edges`` passes with the checker on both simulators and
+both seeds. A copy of the loop whose host writes pulse no strobe fails
+``settle_edges`` in the checker, and a copy of the tracker whose firing
+batch still sends fails ``run_guard``.
+
+Each proof was shown able to fail by a deliberate test bug applied to a copy
+of one unit (``make formal-gain-planted``). Every bug is run as a bounded
+check of 56 clocks from reset with ``abc bmc3`` and must give a
+counterexample. All eight were caught:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bug
+     - Task
+     - Result
+   * - update sent whatever the live tracking
+     - ``gain_updates``
+     - counterexample in clock 42
+   * - the batch that fires the run guard still sends
+     - ``gain_updates``
+     - counterexample in clock 42
+   * - loop writes an update whose channel stopped in the last clock
+     - ``gain_loop``
+     - counterexample in clock 48
+   * - loop ignores ``POLARITY``
+     - ``gain_loop_value``
+     - counterexample in clock 48
+   * - step not limited to ``MAX_STEP``
+     - ``gain_codes``
+     - counterexample in clock 48
+   * - raising update never clamped
+     - ``gain_codes``
+     - counterexample in clock 48
+   * - host ``CODE`` write without a strobe
+     - ``gain_codes``
+     - counterexample in clock 2
+   * - settle skip also counted out of window
+     - ``gain_records``
+     - counterexample in clock 15
+
+The proofs say nothing about the record input's window compare and
+selection, the registers and their counters, or more than four channels,
+which are left to simulation. A batch needs 32 clocks of records, so a
+bounded run from reset sees a loop write only from about 50 clocks on; the
+tasks are unbounded for that reason.
+
+Icarus
+~~~~~~
+
+``make test-gain-icarus`` writes a flat netlist of ``slk_gain_top`` with
+Yosys, wraps it in ``slk_tb_gain_netlist`` and runs every case of ``gain.mk``'s list at seed 1 on
+Icarus with the model check. Icarus reads no concurrent assertions, so the
+monitors and the bound checkers are left out and only the procedural checks
+and the model check apply. The runs are outside ``make test``.
+
+Cover points
+~~~~~~~~~~~~
+
+``dv/gain/slk_tb_gain_cover.sv`` is bound into ``slk_gain_top`` by
+``dv/gain/slk_tb_gain_cover_bind.sv`` in every team simulator and Verilator
+run of the engine's cases. It watches the engine's ports and the interfaces
+between its units, carries these cover points as ``cover property``
+statements, and prints how many were reached at the end of the run (the line
+starting with ``[tb] cover gain``). It follows the record framing and the
+``TRACK`` bits itself from the ports, so a window edge and a refused write are
+judged from the specification. Batch ends are taken from the channel's
+``BATCHES`` as the register block sees it, ``L_COUNT`` clocks after the
+record, and the result of an update from ``CODE`` and ``AT_LIMIT`` in the
+clock *t*\ :sub:`b` + ``L_UPDATE``. The APB and stream cover points that the
+engine's testbench shares with the block (``cover_read``, ``cover_write``,
+``cover_read_error``, ``cover_write_error``, ``cover_partial_strobe``,
+``cover_back_to_back``, ``cover_access_at_clock_zero``,
+``cover_beat_at_clock_zero``, ``cover_reset_while_valid``) and those of the
+engine's port monitor (``cover_two_strobes``, ``cover_strobes_back_to_back``,
+``cover_irq_rise``) must be reached in the engine's runs as well.
+
+   :header-rows: 1
+
+   * - Cover point
+     - Event
+   * - ``cover_gain_frame_early_last``
+     - framing error by ``tlast`` on a first beat, while enabled
+   * - ``cover_gain_frame_missing_last``
+     - framing error by a second beat without ``tlast``, while enabled
+   * - ``cover_gain_frame_resync``
+     - the beat with ``tlast`` that ends a resynchronization
+   * - ``cover_gain_refused_unmapped``, ``cover_gain_refused_misaligned``
+     - a write to an unmapped address, or with ``paddr[1:0]`` other than 0,
+       answered with ``pslverr``
+   * - ``cover_gain_refused_read_only``
+     - a write to ``ID``, ``VERSION``, a counter or a read-only channel word,
+       answered with ``pslverr``
+   * - ``cover_gain_refused_global``
+     - a write of a global setting while ``ENABLE`` is 1, answered with
+       ``pslverr``
+   * - ``cover_gain_refused_setting``
+     - a write of ``PEAK``, ``HALF_WIDTH``, ``CODE_MIN`` or ``CODE_MAX``
+       while the channel's ``TRACK`` bit is 1, answered with ``pslverr``
+   * - ``cover_gain_refused_code_tracked``
+     - a ``CODE`` write while the channel's ``TRACK`` bit is 1, answered with
+       ``pslverr``
+   * - ``cover_gain_refused_code_limits``
+     - a ``CODE`` write outside [``CODE_MIN``, ``CODE_MAX``] with the
+       ``TRACK`` bit at 0, answered with ``pslverr``
+   * - ``cover_gain_refused_min_above_max``,
+       ``cover_gain_refused_max_below_min``
+     - a ``CODE_MIN`` or a ``CODE_MAX`` write that would leave ``CODE_MIN``
+       above ``CODE_MAX``, answered with ``pslverr``
+   * - ``cover_gain_window_left``, ``cover_gain_window_right``
+     - a selected record in the left or the right window
+   * - ``cover_gain_out_below``, ``cover_gain_out_above``
+     - a selected record below *P* - *H* or at or above *P* + *H*
+   * - ``cover_gain_edge_below``, ``cover_gain_edge_left_low``,
+       ``cover_gain_edge_left_high``, ``cover_gain_edge_right_low``,
+       ``cover_gain_edge_right_high``, ``cover_gain_edge_above``
+     - a selected record with *H* > 0 and *E* at *P* - *H* - 1, *P* - *H*,
+       *P* - 1, *P*, *P* + *H* - 1 or *P* + *H*
+   * - ``cover_gain_locked``
+     - a batch end that sets ``LOCKED`` with *e* other than 0, so the
+       deadband decides it
+   * - ``cover_gain_clamp_min``, ``cover_gain_clamp_max``
+     - an update clamped to ``CODE_MIN`` or to ``CODE_MAX`` from a code
+       inside the limits
+   * - ``cover_gain_clamp_held``
+     - an update clamped that holds a code outside its limits
+   * - ``cover_gain_slew``
+     - an update whose step floor(\|\ *e*\ \| *g* / 2\ :sup:`s`) exceeds
+       ``MAX_STEP``
+   * - ``cover_gain_settle_skip``
+     - a selected record counted in ``SETTLE_SKIPS``
+   * - ``cover_gain_run_guard``
+     - a firing of the run guard, counted in ``LOST_PEAKS``
+   * - ``cover_gain_timeout``
+     - a timeout of at least one channel, counted in ``TIMEOUTS``
+   * - ``cover_gain_update_cancelled``
+     - an acting batch whose channel stops tracking in a clock between
+       *t*\ :sub:`b` + 1 and *t*\ :sub:`b` + ``L_UPDATE`` - 1
+   * - ``cover_gain_consecutive_batch_ends``
+     - acting batch ends of two channels two clocks apart
+   * - ``cover_gain_strobe_clock_zero``
+     - every ``gain_strobe`` bit high in clock 0
+   * - ``cover_gain_code_write_strobe``
+     - the channel's ``gain_strobe`` in the clock after a host ``CODE``
+       write
+   * - ``cover_gain_track_at_batch_end``
+     - a ``TRACK`` write whose ``pready`` is in the clock of that channel's
+       batch end and clears its bit
+
+Coverage
+~~~~~~~~
+
+``make coverage`` takes the engine's line, branch and cover point counts from
+the Verilator runs of its directed cases in ``make test`` (seeds 1 and 2 of
+each) and from the unit tests ``gain_loop`` and ``gain_tracker`` (two seeds
+each). The report gives the engine's files (``rtl/slk_gain_*``) on their own
+and fails when their line or branch coverage is below 90 %. To check the
+engine alone, select its tests:
+
+
+   make -j2 coverage T='gain_%'
+
+This run checks only the engine's files, their exclusions and the cover
+points of this chapter. Two of the cases were written for coverage alone
+(``dv/model/slk_model/gain/cases_cover.py``, registered in
+``dv/gain/gain_cover.mk``): ``deadband_edges`` ends batches with \|\ *e*\ \|
+at ``DEADBAND`` and at the next even value, with the last record on either
+side, for ``DEADBAND`` of 3, 4, 5, 16 and 0xFFFF, and ``run_saturation``
+drives two channels through more than 255 acting batches of one sign with
+the run guard off, then with ``RUN_LIMIT`` at 255.
+
+The engine's run of its 24 cases and two unit tests, 52 runs in all, passed
+and gave these figures.
+
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Branches
+   * - ``rtl/slk_gain_counters.sv``
+     - 21 of 21
+     - 4 of 4
+   * - ``rtl/slk_gain_input.sv``
+     - 81 of 81
+     - 25 of 25
+   * - ``rtl/slk_gain_loop.sv``
+     - 111 of 111
+     - 35 of 35
+   * - ``rtl/slk_gain_registers.sv``
+     - 237 of 237
+     - 109 of 110 (99.1 %)
+   * - ``rtl/slk_gain_tracker.sv``
+     - 79 of 79
+     - 12 of 12
+   * - ``rtl/slk_gain_tracker_channel.sv``
+     - 155 of 155
+     - 45 of 45
+   * - engine
+     - 684 of 684 (100 %), none excluded
+     - 230 of 231 (99.6 %), none excluded
+
+All 47 cover points of this chapter were reached (48 counts, because two
+monitors have ``cover_back_to_back``). The fewest were
+``cover_gain_refused_min_above_max`` (2, one from each seed of
+``refused_writes``), ``cover_gain_frame_missing_last``,
+``cover_reset_while_valid`` and ``cover_two_strobes`` (4 each).
+
+The one arm not reached is the ``else`` arm of the access phase chain in
+``rtl/slk_gain_registers.sv`` (the line ``end else if (access_first ||
+phase_q != '0) begin``). It is left uncovered and not excluded until its
+reason is confirmed against the register block's design.
+
+Mutants
+~~~~~~~
+
+Rows m065 to m094 of ``dv/mutants/mutants.tsv`` are deliberate test bugs in
+the gain engine's units: the input, the tracker and its channel, the loop,
+the registers and the counters. They were drawn once by
+``python3 scripts/mutants.py draw 30 --only`` with those six unit files, 15 on
+control lines and 15 on data lines, and the table was committed before the
+first run. Each mutant is linted in the engine's own file list, with
+``slk_gain_top`` as the top.
+
+Each row names the cheapest test that should catch it, on Verilator. The
+tracker and the loop run their unit tests, which compare every clock with a
+reference model and carry the units' bound checkers. The input, the
+registers and the counters run one directed case of the engine's testbench,
+where the model check of the register reads, strobes and ``irq`` decides as
+well. A row counts as killed only when its test fails, by the testbench, an
+assertion, the cycle limit or the model check. You can run the engine's rows
+alone:
+
+.. code-block:: sh
+
+   python3 scripts/mutants.py run m065 m066 --jobs 2
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 12 12
+
+   * - Test
+     - Rows
+     - Killed
+     - Survived
+   * - ``gain_tracker``
+     - 19
+     - 18
+     - 1 (waived)
+   * - ``gain_loop``
+     - 3
+     - 3
+     - 0
+   * - ``gain_registers``
+     - 5
+     - 5
+     - 0
+   * - ``gain_first_clock``
+     - 1
+     - 1
+     - 0
+   * - ``gain_run_guard``
+     - 1
+     - 1
+     - 0
+   * - ``gain_window_edges``
+     - 1
+     - 1
+     - 0
+
+In the first run, 29 of the 30 rows were killed by the tests they were drawn
+with. Sixteen of them were stopped by an assertion of a bound checker, eight
+by a testbench's own compare and five by the model check of a directed
+case (a wrong counter word, a high word of 1 after reset, an
+``irq`` pulse that the model does not expect).
+
+Row m071 (``code_channel_delay_q <= '1`` in the tracker, the reset value of
+the delayed channel of a host code load) survived ``gain_tracker`` on both
+seeds and is waived as equivalent in ``dv/mutants/waivers.tsv``. Each stage
+of that delay line is read only together with the same stage of the delayed
+write strobe, which reset clears, so the reset value never reaches a
+channel. It is the gain engine's only waiver of the two it allows.
+
+With ``--jobs 2`` on the shared machine under a load of about 25, the
+baselines of the six tests took 6 minutes of wall time and the 30 rows
+took 27 minutes, each row from 65 to 174 seconds including its own
+Verilator build.
