@@ -565,22 +565,51 @@ that the failing channels can be read from it (for example ``merger: queues
 
 To show that an assertion can fail at all, ``dv/checkers/firing.tsv`` holds
 deliberate test bugs: one-line faults in the RTL of the unit that the checker
-watches, one for each assertion that such a fault can break. ``make
+watches, one for each assertion that such a fault can break. Rows f001 to
+f121 are for the discriminator's checkers, and the rows from f122 on are for
+the analyzer's checkers and the monitors of its testbench. ``make
 checker-firing`` applies every row to its own copy of the tree and runs the
 row's test on Verilator and on the team simulator. A run counts as fired only
 when it fails and its log holds that assertion's message, and the target fails
-unless every row fires on both simulators. The target builds over a hundred
-copies of the tree, so it is left out of ``make ci``. With three copies at a
-time (``FIRING_JOBS``) the whole table took 97 minutes on the shared machine,
-including two runs that were stopped at the 30-minute limit. Some faults make
-the team simulator print an error in every clock, and the two merger rows
-named below wrote over 10 GB of log each, so check the free space before you
-start it.
+unless every row fires on both simulators. Each copy is deleted as soon as its
+row is judged, only the last 64 kB of each log is kept in ``build/firing/``,
+and the table is written after every row, so a run that is stopped keeps the
+results it has. The target builds over two hundred copies, so it is left out
+of ``make ci``. You can run some rows alone:
 
-Note that Verilator stops at the first failed assertion, while the team
-simulator reports every failure and runs on. Where a fault also breaks a
-stronger assertion in the same clock or an earlier one, only the team
-simulator can show the weaker one.
+.. code-block:: sh
+
+   python3 scripts/mutants.py --table dv/checkers/firing.tsv run --message --jobs 2 f122 f123
+
+The runs have the error limit of every test, so each simulator ends a run at
+its 100th error. Verilator therefore runs on past the first failed assertion,
+and each row is judged by whether its own message appears, also where a
+stronger check fails in the same clock or a clock earlier. A fault that fails
+a check in every clock now ends at the limit within seconds. Before the limit
+was set, the full run of the discriminator's rows took 97 minutes with three
+copies at a time, two merger runs on the team simulator wrote over 10 GB of
+log each and one reached the 30-minute limit of a run. Those three runs now
+end at the error limit of 100.
+
+The latest run took the 19 rows of the discriminator that had not fired on
+both simulators before the limit, then the analyzer's rows, with two copies at
+a time (``--jobs 2``) on the shared machine under a load average of 20 to 25
+on 8 cores. The unmutated runs of its 21 tests on both simulators took 33
+minutes, and the run was stopped after 90 minutes of wall time (144 minutes of
+processor time), when 62 rows had been judged. The rows from f165 on have not
+been run yet and stand as ``not run`` in the table, so a full run of the table
+has not been timed. The 102 rows of the discriminator that had fired on both
+simulators were not run again. On Verilator a higher limit only lets such a
+run go on past the message that ended it, so they fire there still. On the
+team simulator a run that now ends at its 100th error could end before a
+message that it used to print later, as the trigger row below shows, so their
+team results are those of the run before the limit. Of the 16 rows that had
+not fired on Verilator, 11 fire now, and the two merger rows that wrote over
+10 GB and the one that reached the time limit now end at the error limit, in
+about two minutes for both simulators, and fire.
+
+The discriminator's checkers have 125 assertions. 116 were shown to fire on
+Verilator and 116 on the team simulator.
 
 .. list-table::
    :header-rows: 1
@@ -598,7 +627,7 @@ simulator can show the weaker one.
      - ``top_basic``
    * - ``slk_conditioner_checker``
      - 10
-     - 8
+     - 10
      - 10
      - ``top_basic``, ``top_overrange_stuck``, ``top_registers``
    * - ``slk_counters_checker``
@@ -613,27 +642,27 @@ simulator can show the weaker one.
      - ``processor``
    * - ``slk_integrator_checker``
      - 14
-     - 13
+     - 14
      - 14
      - ``top_basic``, ``top_loss_burst``, ``top_same_clock``
    * - ``slk_merger_checker``
      - 24
-     - 17
-     - 18
+     - 21
+     - 21
      - ``merger``
    * - ``slk_pileup_checker``
      - 6
-     - 5
+     - 6
      - 6
      - ``top_basic``, ``top_pileup_shapes``, ``top_polarity_live``
    * - ``slk_ram_1r1w_checker``
      - 1
-     - 0
+     - 1
      - 1
      - ``merger``
    * - ``slk_registers_checker``
      - 9
-     - 8
+     - 9
      - 9
      - ``top_registers``
    * - ``slk_threshold_table_checker``
@@ -648,16 +677,17 @@ simulator can show the weaker one.
      - ``processor``
    * - ``slk_trigger_checker``
      - 16
-     - 13
-     - 15
+     - 14
+     - 14
      - ``trigger``
    * - all
      - 125
-     - 105
-     - 114
+     - 116
+     - 116
      -
 
-The assertions below were not shown to fire on one simulator or on both.
+The assertions below of the discriminator were not shown to fire on one
+simulator or on both.
 
 .. list-table::
    :header-rows: 1
@@ -666,14 +696,6 @@ The assertions below were not shown to fire on one simulator or on both.
    * - Assertion
      - Not shown on
      - Reason
-   * - ``conditioner: beat tick %0d follows %0d``
-     - Verilator
-     - The check of the beat tick against the clock count fails a clock
-       earlier, on the first beat, and it implies this one.
-   * - ``conditioner: activity tick %0d not aligned with beat tick %0d``
-     - Verilator
-     - The activity beat comes from the trigger, whose checker tests the same
-       tick in the same clock and fails first.
    * - ``event processor: record with unknown fields``
      - both
      - Both simulators run the design in two states, so the unknown value
@@ -688,70 +710,167 @@ The assertions below were not shown to fire on one simulator or on both.
        processor's bin check caught.
    * - ``threshold table: host request with unknown write or address``
      - both, not in the table
-     - The write bit and the address come from the host port, which no fault
-       of the table can make unknown, and the design runs in two states.
+     - The write bit and the address come from the host port, which no fault of
+       the table can make unknown, and the design runs in two states.
    * - ``merger input: channel %0d out of range``, ``merger input: record age
        %0d not below the release latency``, ``merger input: channel %0d time
        stamps closer than %0d or out of order``
      - both, not in the table
      - These are guarantees of the merger's source, which no fault of the
-       merger can break. The channel field cannot exceed 15 at 16 channels,
-       and in the whole block the event processor's checker tests the same
-       time stamps first.
-   * - ``slk_integrator: %0d events held``
-     - Verilator
-     - More than eight held events need an accept into a full queue, and the
-       queue_full check fails a clock earlier.
-   * - ``merger: key %0d.%0d ch %0d sent after %0d.%0d ch %0d``
-     - Verilator
-     - The record sent out of order is also too young, and the age check in
-       the same clock fails first.
-   * - ``merger: record sent at age %0d``
-     - team simulator
-     - The message was printed in the first two seeds, but the run reached the
-       30-minute limit, which does not count.
-   * - ``merger: pick of channel %0d is not the smallest releasable head``
-     - Verilator
-     - The pick of an empty queue also pops it, and the underflow check in the
-       same clock fails first.
-   * - ``merger: queues %b pointers disagree with their counts``, ``merger:
-       second beat pending with an empty output stage``
-     - team simulator
-     - The message was printed from the first failing clock on, but the run
-       wrote over 10 GB of log in seven minutes and was stopped by hand.
-   * - ``merger: queues %b overflow``
-     - Verilator
-     - A ninth record needs an accept into a full queue, whose check fails a
-       clock earlier.
-   * - ``merger: output stage overflow``
-     - Verilator
-     - A third record in the output stage needs a read into a full stage,
-       whose check fails a clock earlier.
-   * - ``pileup: sample tick %0d follows %0d``
-     - Verilator
-     - The detector's input comes from the conditioner, so no fault of the
-       detector can break it, and the conditioner's own tick check fails
-       first.
-   * - ``slk_ram_1r1w: read and write of address %0d in the same clock``
-     - Verilator
-     - The fault sends a wrong record before a read and a write of one address
-       meet, and the merger's age check fails first.
-   * - ``registers: pready outside an access phase``
-     - Verilator
-     - The testbench's APB monitor tests the same rule and fails first.
-   * - ``trigger: activity valid %0d, beat valid %0d``
-     - Verilator
-     - The activity tick check fails in the same clock first.
+       merger can break. The channel field cannot exceed 15 at 16 channels, and
+       in the whole block the event processor's checker tests the same time
+       stamps first.
    * - ``trigger: decision at %0d with a trigger still in flight``
-     - Verilator
-     - Decisions are at least 17 clocks apart and delivery takes at most 16,
-       so a trigger still in flight at the next decision has already failed
-       the delivery check.
+     - both
+     - Decisions are at least 17 clocks apart and delivery takes at most 16, so
+       a trigger still in flight at the next decision has already failed the
+       delivery check. The delivery check fails at each of the first 100
+       decisions, and the run ends at the error limit before this one. It fired
+       on the team simulator before the limit was set.
    * - ``trigger: no input beat to time the decision against``
      - both
      - The unit test never pauses the input stream while samples are in the
        trigger's front stages, so no one-line fault of the trigger makes a
        decision without an input beat. The check guards the input side.
+
+The analyzer's checkers have 115 assertions, and the monitors of its testbench
+have 15 (6 in ``slk_tb_analyzer_axis_monitor`` and 9 in
+``slk_tb_apb_monitor``, which the block's testbench shares). 118 of these 130
+assertions have a row. The 43 rows from f122 to f164 (the top and input
+checkers and 14 of the register checker) were run, and the other 75 have not
+been run yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 8 12 12 8 24
+
+   * - Checker
+     - Assertions
+     - Rows
+     - Fired on Verilator
+     - Fired on the team simulator
+     - Not run
+     - Tests
+   * - ``slk_analyzer_top_checker``
+     - 9
+     - 9
+     - 8
+     - 8
+     - 0
+     - ``analyzer_basic``, ``analyzer_preset_drain``, ``analyzer_registers``
+   * - ``slk_analyzer_input_checker``
+     - 20
+     - 20
+     - 19
+     - 19
+     - 0
+     - ``analyzer_basic``, ``analyzer_framing_order``,
+       ``analyzer_history_full``, ``analyzer_m5_after_loss``,
+       ``analyzer_registers``
+   * - ``slk_analyzer_registers_checker``
+     - 20
+     - 20
+     - 14
+     - 14
+     - 6
+     - ``analyzer_basic``, ``analyzer_clear_readback``, ``analyzer_commands``,
+       ``analyzer_registers``
+   * - ``slk_analyzer_history_checker``
+     - 17
+     - 16
+     - 0
+     - 0
+     - 16
+     - ``analyzer_history``, ``analyzer_history_full``
+   * - ``slk_analyzer_gates_checker``
+     - 19
+     - 19
+     - 0
+     - 0
+     - 19
+     - ``analyzer_basic``, ``analyzer_m4_histogram_reads``,
+       ``analyzer_multiplicity_255``
+   * - ``slk_analyzer_rossi_checker``
+     - 15
+     - 14
+     - 0
+     - 0
+     - 14
+     - ``analyzer_basic``, ``analyzer_m1_time_range``,
+       ``analyzer_m4_histogram_reads``, ``analyzer_rossi_truncation``
+   * - ``slk_analyzer_histogram_checker``
+     - 15
+     - 13
+     - 0
+     - 0
+     - 13
+     - ``analyzer_basic``, ``analyzer_commands``, ``analyzer_histogram``,
+       ``analyzer_m4_histogram_reads``, ``analyzer_multiplicity_255``
+   * - ``slk_tb_analyzer_axis_monitor``
+     - 6
+     - 2
+     - 0
+     - 0
+     - 2
+     - ``analyzer_basic``
+   * - ``slk_tb_apb_monitor``
+     - 9
+     - 5
+     - 0
+     - 0
+     - 5
+     - ``analyzer_basic``, ``analyzer_registers``
+   * - all
+     - 130
+     - 118
+     - 41
+     - 41
+     - 75
+     -
+
+The assertions below of the analyzer were not shown to fire on one simulator
+or on both. Rows that were not run are counted in the table above and not
+listed here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 50
+
+   * - Assertion
+     - Not shown on
+     - Reason
+   * - ``history: unknown full, valid, grant or write``, ``histogram: unknown
+       read data``, ``histogram: unknown control output``, ``axis: tready
+       unknown``, ``apb: pready or pslverr unknown``, ``apb: read data
+       unknown``
+     - both, not in the table
+     - Both simulators run the design in two states, so a fault that assigns an
+       unknown value gives a known one, as the three rows of the discriminator
+       show.
+   * - ``rossi: bin %0d out of range``
+     - both, not in the table
+     - The bin has 9 bits and the Rossi histogram 512 bins, so no value is out
+       of range. The check guards a change of either width.
+   * - ``axis: beat transferred while rst_n is low``, ``axis: beat changed or
+       withdrawn before the handshake``, ``axis: beat unknown``, ``apb: request
+       changed before pready``, ``apb: setup phase not followed by the access
+       phase``
+     - both, not in the table
+     - These check the testbench's own stream source and APB master, which no
+       fault of the design can break.
+   * - ``top: DONE with %0d counted triggers, %0d gate and %0d Rossi results``
+     - both
+     - The fault (draining ends without waiting for the outstanding triggers of
+       both engines) survived ``analyzer_preset_drain``, the model check
+       included, so in that case the engines had finished whenever the input
+       and the histograms were idle. A case that ends a preset cycle with a
+       long queue in the gate engine is needed.
+   * - ``input: stored time bits do not match the record``
+     - both
+     - The fault stores the time of the record one stage behind, which differs
+       only when records arrive on back-to-back beats. ``analyzer_basic`` sends
+       none, and the run passed with the model check. A case with back-to-back
+       records is needed.
 
 Cover points
 ------------
