@@ -138,27 +138,34 @@ The register headers for software are [sw/slk_regs.h](sw/slk_regs.h),
 ## Building and testing
 
 The test command is `make ci`. The CI script `.ci/run` installs NumPy and
-SciPy in `build/venv` and then calls it. `make ci` runs these targets in turn,
-each on both blocks:
+SciPy in `build/venv` and then calls it. `make ci` runs `lint` and `elab`,
+then `test` and `measure` in one call, then `coverage` and `formal` in one
+call, and last `mutants`, each on all three blocks:
 
 | Target | What it does |
 | --- | --- |
 | `lint` | Verilator `-Wall` and slang on each top with its checkers |
-| `test` | unit tests, directed top-level cases and the system test on fixed seeds, each compared with the Python model; CI adds the Icarus run of the discriminator's `registers` case |
-| `measure` | the long top-level cases, printing each target figure against its requirement |
 | `elab` | the synthesis tool reads each top and refuses latches, loops, undriven and multiply driven nets |
+| `test` | unit tests, directed top-level cases and the system tests on fixed seeds, each compared with the Python model; CI adds the Icarus run of the discriminator's `registers` case |
+| `measure` | the long top-level cases, printing each target figure against its requirement |
 | `coverage` | line, branch and cover-point coverage in Verilator, with a 90 % floor |
-| `formal` | SymbiYosys proofs of the merger and of the analyzer's history, engines and histograms |
+| `formal` | SymbiYosys proofs of the merger, of the analyzer's history, engines and histograms, and of the gain engine's updates, codes and record counts |
 | `mutants` | the deliberate faults of `dv/mutants/mutants.tsv`, each in a copy of the tree |
 
-`make ci` took 34 minutes of wall time (113 minutes of processor time) on an
-8-core machine in its latest run.
+Every Verilator build counts coverage, and the directed cases of one
+testbench share one build, so `coverage` takes its data from the Verilator
+runs of `test` and runs on its own only the cases that `test` runs on the team
+simulator alone. `mutants` takes the baseline of each named test from the
+runs of `test`. A run ends at 100 errors on either simulator.
+
+CI_TIME_PLACEHOLDER
 
 These run outside CI: `make synth` and `make pnr` (synthesis, layout,
 equivalence and gate-level runs), `make test-icarus` (every directed case of
-the discriminator on Icarus), `make test-analyzer-icarus` (every analyzer case
-on Icarus) and `make checker-firing` (a deliberate fault for each checker
-assertion). The test plan is in [doc/verification.rst](doc/verification.rst),
+the discriminator on Icarus), `make test-analyzer-icarus` and
+`make test-gain-icarus` (every analyzer and gain engine case on Icarus),
+`make checker-firing` (a deliberate fault for each checker assertion) and
+`make formal-gain-planted` (a deliberate fault for each gain engine proof). The test plan is in [doc/verification.rst](doc/verification.rst),
 the design in [doc/design.rst](doc/design.rst) and the review of the plans in
 [doc/design_review.rst](doc/design_review.rst). Which tool runs each step is
 listed in [tools/README.rst](tools/README.rst).
@@ -166,7 +173,8 @@ listed in [tools/README.rst](tools/README.rst).
 ## Measured results
 
 Each figure names the make target that measured it. The targets are the
-requirements' figures, and for the analyzer those of its plan.
+requirements' figures, and for the analyzer and the gain engine those of
+their plans.
 
 Discriminator:
 
@@ -196,6 +204,21 @@ Multiplicity analyzer:
 | Correlated source: Rossi die-away from a fit | 19.62 ns against 20.00 ns, -1.9 % | within 5 % | `make measure-analyzer_physics_correlated` |
 | Histogram read wait under 16 Mcps traffic | 4 wait states on all 1,024 reads | the specification's 4 | `make measure-analyzer_m4_histogram_reads` |
 | History sustained rate, every reader ready | 7.00 clocks per event | 7 | `make test T=analyzer_history` |
+
+Gain-stabilization engine (the closed-loop settings, curve and spectrum are in
+the test plan):
+
+| Figure | Result | Target | Make target |
+| --- | --- | --- | --- |
+| Codes, strobes, counters, `LAST` words and channel states against the model | 0 mismatches in every case | bit-exact | `make test`, `make measure` |
+| Rate: one record every two clocks, 16 channels, `BATCH_LOG2` = 4 | 60,000 of 60,000 records counted, 77 batch ends two clocks after another channel's, 678 code changes in the log, the model and `UPDATES` | no record missed, no update lost | `make measure-gain_rate` |
+| Conservation: framed = unselected + settle skips + out of window + windowed | 93,693 = 15,193 + 13,329 + 50,598 + 14,573 | exact | `make measure-gain_conservation` |
+| Conservation: windowed = 2^B batches + discarded counts | 14,573 = 64 x 218 + 621 | exact | `make measure-gain_conservation` |
+| Capture from +10 %, -10 % and +12.9 % (inside the capture range), `BATCH_LOG2` = 10 | within 1 % after 8, 7 and 17 batches, `NO_PEAK` never set | within 30 batches | `make measure-gain_loop` |
+| 5 % drift over 100 batches after a capture from +10 % | worst 0.62 %, rms 0.312 %, `NO_PEAK` never set | within 1 %, rms at most 0.5 % | `make measure-gain_drift` |
+| Start at +20 %, outside the capture range | run guard at batch 32, `NO_PEAK` and `LOST` set, code 0x8036 held, not at a limit | `NO_PEAK` and `LOST`, code held off its limits | `make measure-gain_lost` |
+| System: discriminator and engine, the loop closed through the ADC lanes, every channel 10 % off | worst channel +1.25 % at the end | within 2 % | `make measure-gain_system` |
+| Host access under full traffic | 2 wait states on all 19,999 accesses | the specification's 2 | `make measure-gain_host` |
 
 Verification figures:
 
@@ -227,10 +250,15 @@ The analyzer (`make synth`): 22,044 cells, 5,091 of them registers,
 meets the clock by the estimate after repair (0 ps to spare) and by 85 ps on
 ideal clocks before repair.
 
+The gain engine (`make synth`): 38,225 cells, 8,472 of them registers,
+5,406 um2 and no macro. It meets the clock by 103 ps by the estimate after
+repair and by 48 ps on ideal clocks before repair.
+
 Layout (`make pnr`) takes the discriminator unit by unit from one settings
 file and one SDC, because the full block is far past 40,000 cells, and the
 register block at 8 channels. The analyzer is laid out whole with its five
-macros. After routing, at the slow (WC) and fast (BC) corners:
+macros, and the gain engine whole. After routing, at the slow (WC) and fast
+(BC) corners:
 
 | Unit | Cells | Macros | WC setup | WC hold | BC setup | BC hold | DRC | Equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -240,10 +268,16 @@ macros. After routing, at the slow (WC) and fast (BC) corners:
 | `slk_timebase` | 666 | 0 | 194.4 ps | 34.6 ps | 813.8 ps | 30.0 ps | 0 | proved |
 | `slk_registers` (8 channels) | 47,090 | 0 | 47.1 ps | 62.8 ps | 480.4 ps | 26.8 ps | 0 | proved |
 | `slk_analyzer_top` (whole) | 24,449 | 5 | 418.9 ps | 47.3 ps | 629.5 ps | 17.6 ps | 0 | proved |
+| `slk_gain_top` (whole) | 40,607 | 0 | 457.6 ps | 49.8 ps | 636.2 ps | 21.0 ps | 0 | proved |
 
-The synthesized netlists of both tops, started from unknown values, leave
-reset with every control output known. The discriminator's netlist passes
-the `apply_edge` case and the analyzer's the `gate_edges` case (`make pnr`).
+The synthesized netlists of the three tops, started from unknown values,
+leave reset with every control output known (and the gain engine with every
+code at its reset value and every strobe high in the first clock after
+reset). The discriminator's netlist passes the `apply_edge` case, the
+analyzer's the `gate_edges` case and the gain engine's the `settle_edges`
+case (`make pnr`). Synthesis gives the gain engine 38,225 cells, under the
+40,000 cells of a block laid out whole, and its layout holds 40,607 with the
+buffers that repair added.
 
 ## Known issues
 
@@ -280,9 +314,6 @@ the `apply_edge` case and the analyzer's the `gate_edges` case (`make pnr`).
 - After a channel is switched on its noise estimate restarts from 0, so the
   first events after the warm-up can carry `PILEUP` from marks made against a
   small hysteresis.
-- No test reaches a sync edge in the clock in which `RUN` falls. The block
-  reports busy for one clock after `RUN` falls so that such a load cannot
-  happen with a sample in flight, and this rests on reasoning.
 - The discriminator's checker compares some timing-dependent outcomes by
   invariants or within a window of clocks: an `APPLY` copy that waits behind
   held events, the clock of a loss to a full event queue, and the side of a
@@ -290,12 +321,15 @@ the `apply_edge` case and the analyzer's the `gate_edges` case (`make pnr`).
   the length of draining, for live histogram reads, for the clock in which
   `RUN_CLOCKS` and `LOST` follow their events (0 to 24 clocks), and for which
   events a full history drops (checked by conservation only).
-- No analyzer case reaches a saturated bin or a nonzero high word of a
-  counter at the top level: a bin needs 2^32 increments. Saturation is shown
-  on narrow bins in the histogram's unit test, and the counter carry in the
-  counter bank's unit test.
-- Three mutants (m004, m034, m060) are waived as equivalent by reasoning
-  written in `dv/mutants/waivers.tsv`, not by an equivalence tool. Mutant m039
+- No analyzer or gain engine case reaches a nonzero high word of a 64-bit
+  counter at the top level. The carry is shown in the analyzer's counter
+  bank unit test, and for the gain engine's bank only in a smoke run that
+  forced the counter's flops, which is not part of the tests. Saturated bins
+  and `SATURATED` with its interrupt are reached at the analyzer's top level
+  on a build with 4-bit bins (`analyzer_saturation`), not on the delivered
+  32-bit build.
+- Four mutants (m004, m034, m060, m071) are waived as equivalent by
+  reasoning written in `dv/mutants/waivers.tsv`, not by an equivalence tool. Mutant m039
   is killed only by the counter bank's unit test, because the register block
   never selects a counter index past the last one.
 - `make checker-firing` fails: of the discriminator's 125 checker
@@ -309,13 +343,42 @@ the `apply_edge` case and the analyzer's the `gate_edges` case (`make pnr`).
   throwaway copies with planted faults, which are not recorded, in the six
   planted faults of the analyzer's proofs (`make formal-analyzer-planted`) and
   in the analyzer's mutants, not in a table of their own.
-- The scripts in `scripts/` grew from 911 to 989 lines. The mutant script
-  gained the run of the checker-firing table by assertion message and the
-  log trimming that keeps a planted fault's copy from filling the disk, where
-  the aim was to keep the scripts at their size.
+- The scripts in `scripts/` grew from 911 to 1,021 lines, where the aim was
+  to keep them at their size. The mutant script gained the run of the
+  checker-firing table by assertion message, the log trimming that keeps a
+  planted fault's copy from filling the disk, the baseline taken from the
+  runs of `make test`, and the lint of a gain engine mutant in its own file
+  list.
 - Verilator gives no expression coverage and no line points on continuous
   assignments, so the coverage figure does not cover them.
-- The equivalence checker finds unknown values in the reference of four
+- The equivalence checker finds unknown values in the reference of five
   units (a constant in the channel and the merger, an out-of-range index in
-  the registers, and both in the analyzer). The proofs pass with those values
-  left free.
+  the registers, and both in the analyzer and the gain engine). The proofs
+  pass with those values left free.
+- The gain engine's proofs run at four channels with the shortest batch, and
+  assume that register writes come at least four clocks apart, as two wait
+  states give. They leave out the input's window compare and selection, the
+  registers and the counters, and prove the count of every selected record
+  on the count strobes, which carry no channel. Those parts rest on
+  simulation.
+- The gain engine's closed-loop figures come from one seed each. The
+  testbench's stream source holds at most 2^20 beats, so the captures and
+  the start outside the capture range are separate runs and the drift runs
+  on one channel.
+- In the gain system test the discriminator's own model check is not run,
+  because its input depends on the live codes and is not in its stimulus
+  file. The final positions there average +0.46 % over the 16 channels,
+  above the +0.16 % lock point of the spectrum, for a reason not found. The
+  worst channel ends at +1.25 %, inside the 2 % target.
+- The gain engine's testbench never resets the engine during an APB access,
+  because the sequencer waits for an access to end, so the abandoned
+  transfer of the specification is not exercised. In `gain_readout_stall`
+  the queued records of one channel arrive 8 clocks apart; spacings of two
+  and four clocks are covered by `gain_same_channel_spacing`. In
+  `gain_run_guard` the release of the held channel lands in the clock of
+  its batch end, so an acting batch right after a release is not exercised.
+- One branch of the gain register block, the last arm of its access phase
+  chain, is not reached and not excluded. The loop checker's messages print
+  the channel mask sampled in the wrong clock, although the assertions judge
+  the right one.
+
