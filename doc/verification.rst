@@ -908,11 +908,15 @@ and Verilator run (lines starting with ``[tb] cover``).
 Coverage
 --------
 
-``make coverage`` runs every unit test that runs on Verilator and every
-directed case of ``make test`` with its seeds in Verilator with line and
-cover point counting, and fails when a run fails, when line or branch
-coverage of the design is below 90 %, or when a cover point above was never
-reached. ``dv/coverage/README.rst`` describes what is counted and how
+Every Verilator build of ``make test`` counts lines, branches and cover
+points, and the directed cases of one testbench share one build. ``make
+coverage`` takes the data of every unit test and directed case that ``make
+test`` runs on Verilator from that run, and runs again only when the binary
+or the case files are newer than the data. A directed case that ``make test``
+runs on the team simulator alone is run once here on Verilator, from the same
+binary. The target merges the data and fails when a run fails, when line or
+branch coverage of the design is below 90 %, or when a cover point above was
+never reached. ``dv/coverage/README.rst`` describes what is counted and how
 exclusions are written.
 
 .. code-block:: sh
@@ -1366,9 +1370,9 @@ in the analyzer's runs as well.
 Coverage
 ~~~~~~~~
 
-``make coverage`` builds the analyzer's testbench once more with line and
-user coverage and runs every case of the list above with its seeds, beside
-the unit tests ``analyzer_history`` and ``analyzer_histogram`` (4 seeds each)
+``make coverage`` takes the counts of every case of the list above from its
+Verilator runs in ``make test``, with its seeds, beside those of the unit
+tests ``analyzer_history`` and ``analyzer_histogram`` (4 seeds each)
 and ``analyzer_counters`` (2 seeds). The report gives the analyzer's files
 (``rtl/slk_analyzer_*``) on their own and fails when their line or branch
 coverage is below 90 %, as for the total. ``slk_analyzer_top`` has only
