@@ -596,9 +596,10 @@ both simulators before the limit, then the analyzer's rows, with two copies at
 a time (``--jobs 2``) on the shared machine under a load average of 20 to 25
 on 8 cores. The unmutated runs of its 21 tests on both simulators took 33
 minutes, and the run was stopped after 90 minutes of wall time (144 minutes of
-processor time), when 62 rows had been judged. The rows from f165 on have not
-been run yet and stand as ``not run`` in the table, so a full run of the table
-has not been timed. The 102 rows of the discriminator that had fired on both
+processor time), when 62 rows had been judged. The 75 rows from f165 on were
+then run on their own with five copies at a time under a load average of 15
+to 27, which took 23 minutes for their 20 baselines and 27 minutes for the
+rows. A full run of the table in one call has not been timed. The 102 rows of the discriminator that had fired on both
 simulators were not run again. On Verilator a higher limit only lets such a
 run go on past the message that ended it, so they fire there still. On the
 team simulator a run that now ends at its 100th error could end before a
@@ -736,9 +737,8 @@ simulator or on both.
 The analyzer's checkers have 115 assertions, and the monitors of its testbench
 have 15 (6 in ``slk_tb_analyzer_axis_monitor`` and 9 in
 ``slk_tb_apb_monitor``, which the block's testbench shares). 118 of these 130
-assertions have a row. The 43 rows from f122 to f164 (the top and input
-checkers and 14 of the register checker) were run, and the other 75 have not
-been run yet.
+assertions have a row, and every row was run. 109 were shown to fire on both
+simulators.
 
 .. list-table::
    :header-rows: 1
@@ -770,67 +770,66 @@ been run yet.
    * - ``slk_analyzer_registers_checker``
      - 20
      - 20
-     - 14
-     - 14
-     - 6
+     - 20
+     - 20
+     - 0
      - ``analyzer_basic``, ``analyzer_clear_readback``, ``analyzer_commands``,
        ``analyzer_registers``
    * - ``slk_analyzer_history_checker``
      - 17
      - 16
+     - 14
+     - 14
      - 0
-     - 0
-     - 16
      - ``analyzer_history``, ``analyzer_history_full``
    * - ``slk_analyzer_gates_checker``
      - 19
      - 19
+     - 14
+     - 14
      - 0
-     - 0
-     - 19
      - ``analyzer_basic``, ``analyzer_m4_histogram_reads``,
        ``analyzer_multiplicity_255``
    * - ``slk_analyzer_rossi_checker``
      - 15
      - 14
-     - 0
-     - 0
      - 14
+     - 14
+     - 0
      - ``analyzer_basic``, ``analyzer_m1_time_range``,
        ``analyzer_m4_histogram_reads``, ``analyzer_rossi_truncation``
    * - ``slk_analyzer_histogram_checker``
      - 15
      - 13
-     - 0
-     - 0
      - 13
+     - 13
+     - 0
      - ``analyzer_basic``, ``analyzer_commands``, ``analyzer_histogram``,
        ``analyzer_m4_histogram_reads``, ``analyzer_multiplicity_255``
    * - ``slk_tb_analyzer_axis_monitor``
      - 6
      - 2
-     - 0
-     - 0
      - 2
+     - 2
+     - 0
      - ``analyzer_basic``
    * - ``slk_tb_apb_monitor``
      - 9
      - 5
-     - 0
-     - 0
      - 5
+     - 5
+     - 0
      - ``analyzer_basic``, ``analyzer_registers``
    * - all
      - 130
      - 118
-     - 41
-     - 41
-     - 75
+     - 109
+     - 109
+     - 0
      -
 
 The assertions below of the analyzer were not shown to fire on one simulator
-or on both. Rows that were not run are counted in the table above and not
-listed here.
+or on both.
 
 .. list-table::
    :header-rows: 1
@@ -871,6 +870,34 @@ listed here.
        only when records arrive on back-to-back beats. ``analyzer_basic`` sends
        none, and the run passed with the model check. A case with back-to-back
        records is needed.
+   * - ``history: readers %b more than a history behind``, ``history: write
+       over the oldest entry readers %b still need``
+     - both
+     - The faults break the full flag, so the history's check of the full flag
+       against the positions and the unit test's own full check fail first, in
+       every clock, and the run ends at the error limit before either message.
+   * - ``gates: tap stepped at or past its trigger (taps %b)``, ``gates: tap
+       beyond trigger %0d (taps %b)``
+     - both
+     - The fault lets a tap step onto its own trigger, which survived
+       ``analyzer_basic`` with the model check, so no tap of that case ever
+       reaches its trigger while it is stepping. A case whose gate edges catch
+       up with the trigger is needed.
+   * - ``gates: tap beyond the next trigger %0d (taps %b)``
+     - both
+     - The fault steps a tap by two entries, so it passes its own trigger
+       first, which two other assertions of the checker report, and the run
+       ends at the error limit before a tap reaches the next trigger.
+   * - ``gates: result changed before it was taken``
+     - both
+     - The fault captures the result when every tap has stopped instead of at
+       the capture strobe. It survived ``analyzer_m4_histogram_reads`` with
+       the model check, because the two clocks always coincide there.
+   * - ``gates: result reported without both increments or with other counts``
+     - both
+     - The fault reports the live count instead of the captured one. It
+       survived ``analyzer_basic`` with the model check, because no tap moves
+       between the capture and the report in that case.
 
 Cover points
 ------------
