@@ -879,10 +879,10 @@ or on both.
    * - ``gates: tap stepped at or past its trigger (taps %b)``, ``gates: tap
        beyond trigger %0d (taps %b)``
      - both
-     - The fault lets a tap step onto its own trigger, which survived
-       ``analyzer_basic`` with the model check, so no tap of that case ever
-       reaches its trigger while it is stepping. A case whose gate edges catch
-       up with the trigger is needed.
+     - The fault drops the guard that stops a tap at its own trigger. It
+       survived ``analyzer_basic`` with the model check. Why that case never
+       brings a stepping tap to its trigger was not studied, and a case whose
+       gate edges catch up with the trigger is needed.
    * - ``gates: tap beyond the next trigger %0d (taps %b)``
      - both
      - The fault steps a tap by two entries, so it passes its own trigger
@@ -892,12 +892,12 @@ or on both.
      - both
      - The fault captures the result when every tap has stopped instead of at
        the capture strobe. It survived ``analyzer_m4_histogram_reads`` with
-       the model check, because the two clocks always coincide there.
+       the model check. A case in which the two clocks differ is needed.
    * - ``gates: result reported without both increments or with other counts``
      - both
      - The fault reports the live count instead of the captured one. It
-       survived ``analyzer_basic`` with the model check, because no tap moves
-       between the capture and the report in that case.
+       survived ``analyzer_basic`` with the model check. A case in which a tap
+       moves between the capture and the report is needed.
 
 Cover points
 ------------
