@@ -226,11 +226,15 @@ Verification figures:
 | --- | --- | --- |
 | Line and branch coverage of the whole RTL | 99.9 % lines, 99.6 % branches, every cover point of the test plan hit | `make coverage` |
 | Line and branch coverage of the analyzer's RTL | 99.7 % lines, 99.6 % branches | `make coverage T='analyzer_%'` |
-| Mutants | 60 rows: 57 killed, 3 waived as equivalent with written reasons (m004, m034 in the discriminator, m060 in the analyzer) | `make mutants` |
+| Line and branch coverage of the gain engine's RTL | 100 % lines (684), 99.6 % branches (230 of 231), every cover point of its chapter hit | `make coverage T='gain_%'` |
+| Mutants | 90 rows: 86 killed, 4 waived as equivalent with written reasons (m004, m034 in the discriminator, m060 in the analyzer, m071 in the gain engine) | `make mutants` |
 | Analyzer proofs at a small size | 4 properties proved by induction, 10 covers reached | `make formal` |
-| Checker assertions of the discriminator shown to fire by a deliberate fault | 105 of 125 on Verilator, 114 of 125 on the team simulator (121 faults) | `make checker-firing` |
+| Gain engine proofs at 4 channels | 5 properties proved by k-induction of depth 16, 1 cover reached; each of 8 deliberate faults gives a counterexample | `make formal`, `make formal-gain-planted` |
+| Checker assertions of the discriminator shown to fire by a deliberate fault | 116 of 125 on Verilator, 116 of 125 on the team simulator (121 faults) | `make checker-firing` |
+| Checker assertions of the analyzer shown to fire by a deliberate fault | 109 of 130 on both simulators (118 faults) | `make checker-firing` |
 | Directed cases of the discriminator on Icarus, through the netlist | 23 of 23 passed with the model check (the cases were run in three parts, not in one call of the target) | `make test-icarus` |
 | Analyzer cases on Icarus, through its netlist | 23 of 23 passed with the model check | `make test-analyzer-icarus` |
+| Gain engine cases on Icarus, through its netlist | 24 of 24 passed with the model check (22 in one call of the target, the two coverage cases alone) | `make test-gain-icarus` |
 
 ## Synthesis and layout
 
@@ -332,17 +336,21 @@ buffers that repair added.
   reasoning written in `dv/mutants/waivers.tsv`, not by an equivalence tool. Mutant m039
   is killed only by the counter bank's unit test, because the register block
   never selects a counter index past the last one.
-- `make checker-firing` fails: of the discriminator's 125 checker
-  assertions, 20 were not shown to fire on Verilator and 11 not on the team
-  simulator. Four `$isunknown` assertions cannot fire in two-state runs, the
-  merger's input checks guard its source and no merger fault breaks them, and
-  on Verilator a stronger check often fires first, because Verilator stops at
-  the first failed assertion. Each one is listed with its reason in the
-  section on bound checkers of the verification plan. The analyzer's checkers
-  were written without generate loops. Their firing was seen only in
-  throwaway copies with planted faults, which are not recorded, in the six
-  planted faults of the analyzer's proofs (`make formal-analyzer-planted`) and
-  in the analyzer's mutants, not in a table of their own.
+- `make checker-firing` fails. Of the discriminator's 125 checker
+  assertions, 116 were shown to fire on each simulator, and of the
+  analyzer's 130 (its checkers and the monitors of its testbench), 109 on
+  both. Of the 30 not shown, ten `$isunknown` assertions cannot fail in
+  two-state runs, nine checks guard their own source (the merger's input
+  checks, five checks of the testbench's stream source and APB master, and
+  the Rossi bin range) and no design fault breaks them, four rows end at the
+  error limit on a stronger check first (f115, f176, f177, f193), and seven
+  rows survived their test (f116, f129, f145, f191, f192, f202, f204) and
+  need a case that their test does not have yet. Each one is listed with its
+  reason in the section on bound checkers of the verification plan. The
+  discriminator's 102 rows that had fired on both simulators before runs were
+  limited to 100 errors were not run again, so their results on the team
+  simulator date from before the limit.
+GAIN_FIRING_PLACEHOLDER
 - The scripts in `scripts/` grew from 911 to 1,021 lines, where the aim was
   to keep them at their size. The mutant script gained the run of the
   checker-firing table by assertion message, the log trimming that keeps a
