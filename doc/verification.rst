@@ -556,8 +556,10 @@ Bound checkers
 Every unit with a handshake, a queue or an invariant has a checker module in
 ``rtl/checkers/`` that is bound into it, so every test that compiles the
 checker list checks its assertions on the team simulator and on Verilator. No
-assertion is placed in a generate loop, because a concurrent assertion there
-was once seen not to fire in Verilator. A rule that holds for each channel is
+assertion of the discriminator's or the analyzer's checkers is placed in a
+generate loop, because a concurrent assertion there was once seen not to fire
+in Verilator. The gain engine's tracker and engine-wide checkers do place
+some there, and those were shown to fire on Verilator as well. A rule that holds for each channel is
 evaluated in an ``always_comb`` loop into one bit per channel, and a single
 concurrent assertion tests the whole vector. Its message prints the vector, so
 that the failing channels can be read from it (for example ``merger: queues
@@ -2453,6 +2455,161 @@ The one arm not reached is the ``else`` arm of the access phase chain in
 ``rtl/slk_gain_registers.sv`` (the line ``end else if (access_first ||
 phase_q != '0) begin``). It is left uncovered and not excluded until its
 reason is confirmed against the register block's design.
+
+Bound checkers
+~~~~~~~~~~~~~~
+
+The gain engine has six bound checkers in ``rtl/checkers/``: one each for the
+input, tracker, loop and registers, one on the top-level ports, and an
+engine-wide checker bound at ``slk_gain_top`` that follows each batch through
+the tracker and the loop. The engine's testbench binds three monitors beside
+them, the port monitor on ``gain_code``, ``gain_strobe`` and ``irq`` and the
+shared APB and stream monitors. Together they hold 116 concurrent assertions.
+
+Rows ``f240`` to ``f340`` of ``dv/checkers/firing.tsv`` put one fault into a
+copy of the tree for each assertion that a one-line fault of the engine's RTL
+can break and that a test drives. A fault for a testbench monitor is placed
+in the RTL that drives the ports the monitor watches. Several rows share one
+fault where two checkers test the same rule, for example ``s_axis_tready``
+high in reset, which the input checker, the top-level checker and the stream
+monitor each catch. Each row is judged by its own message only.
+
+Each row runs the cheapest test that reaches its situation. The tracker's
+and the loop's rows run their unit tests (``gain_tracker``, ``gain_loop``),
+which bind only that unit's checker. The other rows run directed cases
+(``gain_first_clock``, ``gain_framing``, ``gain_refused_writes``,
+``gain_limits_slew``, ``gain_run_guard``, ``gain_writes_while_running``),
+which bind every checker and monitor. The loop's checks of its own inputs
+(a code write to a tracked channel, a second update of a channel in flight, a
+setting that changes under an update, an imbalance out of range) can only be
+broken by a fault in the tracker or the registers, so their rows run a
+directed case as well.
+
+Note that a unit test stops after 100 errors of its own reference check. A
+fault that the reference sees in every clock can therefore end the run
+before a slower assertion fails, so these rows use faults that show up in
+few channels or few clocks. The row for ``tracker: RUN of channel %0d above
+RUN_LIMIT`` runs ``gain_run_guard`` for this reason, because a run must pass
+its limit before the assertion can fail and the unit test stops long before.
+
+The engine's rows took 87 minutes with two copies at a time on the shared
+machine, of which about a quarter of an hour went to the unmutated
+baselines of the eight tests. You can run them alone by passing their ids to ``python3
+scripts/mutants.py --table dv/checkers/firing.tsv run --message``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 12 15 15
+
+   * - Checker or monitor
+     - Assertions
+     - Rows
+     - Fired on Verilator
+     - Fired on the team simulator
+   * - ``slk_gain_input_checker``
+     - 11
+     - 11
+     - 11
+     - 11
+   * - ``slk_gain_tracker_checker``
+     - 27
+     - 26
+     - 26
+     - 26
+   * - ``slk_gain_loop_checker``
+     - 26
+     - 23
+     - 22
+     - 22
+   * - ``slk_gain_registers_checker``
+     - 13
+     - 13
+     - 13
+     - 13
+   * - ``slk_gain_top_checker``
+     - 9
+     - 8
+     - 8
+     - 8
+   * - ``slk_gain_engine_checker``
+     - 10
+     - 10
+     - 10
+     - 10
+   * - ``slk_tb_gain_port_monitor``
+     - 5
+     - 4
+     - 4
+     - 4
+   * - ``slk_tb_apb_monitor`` (gain testbench)
+     - 9
+     - 4
+     - 4
+     - 4
+   * - ``slk_tb_analyzer_axis_monitor`` (gain testbench)
+     - 6
+     - 2
+     - 2
+     - 2
+   * - all
+     - 116
+     - 101
+     - 100
+     - 100
+
+The assertions below were not shown to fire. Only the first has a row in the
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 14 50
+
+   * - Assertion
+     - Not shown on
+     - Reason
+   * - ``loop: a loop setting changed while an update was in the loop``
+     - both
+     - The fault lets a global setting be written while the engine is
+       enabled. The only case that writes one then,
+       ``gain_writes_while_running``, does so before the first update, so
+       the registers checker caught the write but no update was in the loop.
+   * - ``loop: code write of channel %0d meets an update of that channel``,
+       ``loop: code limits changed while an update of the channel was in the
+       loop``
+     - both, not in the table
+     - Only a fault in the registers that accepts a ``CODE``, ``CODE_MIN`` or
+       ``CODE_MAX`` write of a tracked channel can break these, and no case
+       writes them while records of that channel are in flight.
+       ``gain_refused_writes`` makes such writes with no records, and the
+       loop's and the registers' own checks of a write to a tracked channel
+       fire there.
+   * - ``tracker: hit for channel %0d above the channels built``, ``loop:
+       update of channel %0d, which does not exist``
+     - both, not in the table
+     - The channel field has four bits and the engine builds 16 channels. In
+       the unit tests the four-channel instances get only what the
+       testbench sends, so no fault of the unit can break them.
+   * - ``top: an output is unknown out of reset``, ``gain: gain_code,
+       gain_strobe or irq unknown``, ``apb: pready or pslverr unknown``,
+       ``apb: read data unknown``, ``axis: tready unknown``
+     - both, not in the table
+     - Both simulators run the engine in two states, so no fault of the
+       engine can make an output unknown.
+   * - ``apb: pready not in the fifth access clock``
+     - both, not in the table
+     - The gain testbench binds the monitor with no slow address range, so
+       the check never applies. Every access of the engine has two wait
+       states.
+   * - ``apb: request changed before pready``, ``apb: setup phase not
+       followed by the access phase``, ``axis: beat changed or withdrawn
+       before the handshake``, ``axis: beat unknown``
+     - both, not in the table
+     - These check the testbench's own APB master and stream source.
+   * - ``axis: beat transferred while rst_n is low``
+     - both, not in the table
+     - The stream source holds ``tvalid`` low in reset, so even a fault that
+       raises ``s_axis_tready`` in reset gives no transfer. The rows for
+       ``tready`` in reset cover the engine's side.
 
 Mutants
 ~~~~~~~

@@ -232,6 +232,7 @@ Verification figures:
 | Gain engine proofs at 4 channels | 5 properties proved by k-induction of depth 16, 1 cover reached; each of 8 deliberate faults gives a counterexample | `make formal`, `make formal-gain-planted` |
 | Checker assertions of the discriminator shown to fire by a deliberate fault | 116 of 125 on Verilator, 116 of 125 on the team simulator (121 faults) | `make checker-firing` |
 | Checker assertions of the analyzer shown to fire by a deliberate fault | 109 of 130 on both simulators (118 faults) | `make checker-firing` |
+| Checker assertions of the gain engine shown to fire by a deliberate fault | 100 of 116 on both simulators (101 faults) | `make checker-firing` |
 | Directed cases of the discriminator on Icarus, through the netlist | 23 of 23 passed with the model check (the cases were run in three parts, not in one call of the target) | `make test-icarus` |
 | Analyzer cases on Icarus, through its netlist | 23 of 23 passed with the model check | `make test-analyzer-icarus` |
 | Gain engine cases on Icarus, through its netlist | 24 of 24 passed with the model check (22 in one call of the target, the two coverage cases alone) | `make test-gain-icarus` |
@@ -336,7 +337,7 @@ buffers that repair added.
   reasoning written in `dv/mutants/waivers.tsv`, not by an equivalence tool. Mutant m039
   is killed only by the counter bank's unit test, because the register block
   never selects a counter index past the last one.
-- `make checker-firing` fails. Of the discriminator's 125 checker
+- `make checker-firing` fails (it stays outside `make ci`). Of the discriminator's 125 checker
   assertions, 116 were shown to fire on each simulator, and of the
   analyzer's 130 (its checkers and the monitors of its testbench), 109 on
   both. Of the 30 not shown, ten `$isunknown` assertions cannot fail in
@@ -350,7 +351,15 @@ buffers that repair added.
   discriminator's 102 rows that had fired on both simulators before runs were
   limited to 100 errors were not run again, so their results on the team
   simulator date from before the limit.
-GAIN_FIRING_PLACEHOLDER
+- Of the gain engine's 116 checker and monitor assertions, 100 were shown to
+  fire on each simulator. The loop's check that its settings hold still
+  under an update did not fire (its only case writes a setting before the
+  first update), two loop checks of a host write against an update in flight
+  have no case that drives them, and 13 cannot be broken by a design fault
+  (five `$isunknown` checks, two channel ranges, and checks of the
+  testbench's own bus models). `gain_limits_slew`, the case of the loop's
+  slew row, caps every step, so a wrong product passed it; the loop's unit
+  test covers uncapped steps.
 - The scripts in `scripts/` grew from 911 to 1,021 lines, where the aim was
   to keep them at their size. The mutant script gained the run of the
   checker-firing table by assertion message, the log trimming that keeps a
