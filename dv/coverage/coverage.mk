@@ -6,7 +6,7 @@ COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
 COVERAGE_REPORT := dv/coverage/coverage_report.py
 
 # Unit tests on Verilator and every directed case of the three tops
-COVERAGE_UNITS := $(foreach name,$(filter-out $(TOP_TESTS) $(ANALYZER_TESTS) $(GAIN_TESTS),$(filter $(T),$(TESTS))),$(if $(filter verilator,$($(name)_SIMS)),$(name)))
+COVERAGE_UNITS := $(foreach name,$(filter-out $(TOP_TESTS) $(ANALYZER_TESTS) $(GAIN_TESTS) $(GAIN_MEASURE_TESTS),$(filter $(T),$(TESTS))),$(if $(filter verilator,$($(name)_SIMS)),$(name)))
 COVERAGE_CASES := $(foreach entry,$(TOP_DIRECTED),$(if $(filter $(T),top_$(call top_field,$(entry),1)),top_$(call top_field,$(entry),1)))
 COVERAGE_ANALYZER_CASES := $(foreach entry,$(ANALYZER_DIRECTED),$(if $(filter $(T),analyzer_$(call top_field,$(entry),1)),analyzer_$(call top_field,$(entry),1)))
 COVERAGE_GAIN_CASES := $(foreach entry,$(GAIN_DIRECTED),$(if $(filter $(T),gain_$(call top_field,$(entry),1)),gain_$(call top_field,$(entry),1)))
