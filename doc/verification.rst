@@ -433,6 +433,19 @@ the reset. The long runs that measure the figures of merit are kept in
        4 clocks inside an arm; stuck bits found one window after an enable
        clock, kept while off and cleared by the next one; a channel never on
      - channel enable, quiet state of an off channel
+   * - ``top_sync_run_fall``
+     - team 1, 2; Verilator 1, 2
+     - ten rounds that arm the sync input and stop a run, each with a
+       ``SYNC n`` placed so the decision falls in a chosen clock around the
+       fall of ``RUN``: with quiet samples in the last clock with ``RUN`` at 1
+       and the first, second, fifth and sixth clocks with ``RUN`` at 0 (only
+       the sixth loads); with an arm started on the last sample with ``RUN``
+       at 1 in the last, first, second and sixth (all missed); and with a
+       channel's ``ENABLE`` cleared 4 clocks before ``RUN``, in the sixth
+       (loads). Every record's time stamp is compared across the ten
+       decisions, and the builder checks on the lanes that only the pulse
+       rounds arm, exactly on the last sample with ``RUN`` at 1
+     - time base and sync, the five clocks in flight after ``RUN`` falls
    * - ``top_registers_netlist``
      - Icarus 1, run by ``make ci`` beside ``make test``
      - the register case on the netlist that Icarus reads
@@ -1217,16 +1230,29 @@ with seeds 1 and 2. The seeds change the random start state of the design and
      - 1,300 events, an upstream loss, an idle stretch and 900 more events,
        all within the long delay of every later trigger, with no drop
      - history and loss
+   * - ``analyzer_saturation``
+     - a build with 4-bit bins (``BIN_WIDTH`` set from the define
+       ``SLK_TB_BIN_WIDTH``, the model from the case's ``bin_width``): neutron
+       events 3 samples apart saturate R+A bin 1, A bin 2 and Rossi bins 192
+       and 384 in one cycle while other bins stay below the maximum;
+       ``SATURATED`` read clear before and set after, ``irq`` following
+       ``IRQ_SATURATED`` on, off and on, a write of one with the wrong byte
+       strobe leaving the bit set and one with byte 1 clearing it; a second
+       cycle sets it again during the cycle. The model gives each increment
+       into a saturated bin a window up to the cycle's ``DONE`` plus 24
+       clocks for the sticky bit, and the sums become bounds for a histogram
+       with a saturated bin. It is left out of the coverage runs and the
+       Icarus runs, which keep 32-bit bins
+     - saturation and the interrupt at the top level
    * - ``system_correlated``
      - the system test below
      - M3
 
-Each case has its own Verilator build of about half a minute, which is most
-of the time the analyzer adds to ``make test``. With ``-j3`` on a shared,
-heavily loaded machine the 74 runs of the 18 cases and the system test all
-passed and took 13 minutes of wall time and 10 minutes of processor time.
-The system test's runs on Verilator, added after that run, need a build of
-both blocks of about two and a half minutes.
+The directed cases share one Verilator build of the analyzer's testbench,
+and the saturation case and the system test have builds of their own. With
+``-j3`` on a shared, heavily loaded machine, and a build for every case as
+they had then, the 74 runs of the 18 cases and the system test all passed
+and took 13 minutes of wall time and 10 minutes of processor time.
 
 Exact and bounded checks
 ~~~~~~~~~~~~~~~~~~~~~~~~
