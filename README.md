@@ -17,7 +17,8 @@ channel's spectrum of total integrals and drives the analog front end's
 
 This is release 1.0 of the discriminator. It has every feature of its
 specification, and the known issues below list no data corruption or hang.
-The multiplicity analyzer is complete in RTL and tests and is laid out whole.
+The multiplicity analyzer and the gain-stabilization engine are complete in
+RTL and tests, and each is laid out whole.
 
 ```
  adc lane c ──► conditioner ──┬──► trigger ─────────┐
