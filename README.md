@@ -159,7 +159,11 @@ runs of `test` and runs on its own only the cases that `test` runs on the team
 simulator alone. `mutants` takes the baseline of each named test from the
 runs of `test`. A run ends at 100 errors on either simulator.
 
-CI_TIME_PLACEHOLDER
+`.ci/run` took 30 minutes 17 seconds of wall time (196 minutes of processor
+time) on an 8-core machine, from a clean checkout
+with the gain engine included. Of that, the Python set-up, lint and
+elaboration took one minute, `test` with `measure` ten, `coverage` with
+`formal` four, and `mutants` sixteen.
 
 These run outside CI: `make synth` and `make pnr` (synthesis, layout,
 equivalence and gate-level runs), `make test-icarus` (every directed case of
@@ -225,7 +229,7 @@ Verification figures:
 
 | Figure | Result | Make target |
 | --- | --- | --- |
-| Line and branch coverage of the whole RTL | 99.9 % lines, 99.6 % branches, every cover point of the test plan hit | `make coverage` |
+| Line and branch coverage of the whole RTL, three blocks | 99.9 % lines (4,170 of 4,172), 99.6 % branches (2,073 of 2,081), every cover point of the test plan hit | `make coverage` |
 | Line and branch coverage of the analyzer's RTL | 99.7 % lines, 99.6 % branches | `make coverage T='analyzer_%'` |
 | Line and branch coverage of the gain engine's RTL | 100 % lines (684), 99.6 % branches (230 of 231), every cover point of its chapter hit | `make coverage T='gain_%'` |
 | Mutants | 90 rows: 86 killed, 4 waived as equivalent with written reasons (m004, m034 in the discriminator, m060 in the analyzer, m071 in the gain engine) | `make mutants` |
@@ -367,6 +371,12 @@ buffers that repair added.
   planted fault's copy from filling the disk, the baseline taken from the
   runs of `make test`, and the lint of a gain engine mutant in its own file
   list.
+- The CI run misses its aim of 30 minutes of wall time on 8 cores by
+  17 seconds (30 minutes 17 seconds for `.ci/run`, one measured run after
+  the Verilator builds were shared, coverage was taken from the test runs,
+  the mutants' baselines were taken from the test runs and the proofs were
+  run side by side). The 90 mutants now take half of it, and the 17 rows of
+  the gain tracker, which run its 610,000-clock unit test, are the longest.
 - Verilator gives no expression coverage and no line points on continuous
   assignments, so the coverage figure does not cover them.
 - The equivalence checker finds unknown values in the reference of five
