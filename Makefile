@@ -60,14 +60,14 @@ T ?= $(TESTS)
 # Everything CI runs, each step with the machine's cores
 JOBS ?= $(shell nproc)
 
-# Tests and measurements share one call, and so do coverage and the proofs, so the
-# long runs of one overlap the short runs of the other
+# Tests and measurements share one call, and so do coverage, the proofs and the
+# mutants, so the long runs of one overlap the short runs of the others. The
+# mutants take their baselines from the runs of the first call.
 ci:
 	$(MAKE) lint
 	$(MAKE) elab
 	$(MAKE) -j$(JOBS) test test-top_registers_netlist-icarus measure
-	$(MAKE) -j$(JOBS) coverage formal
-	$(MAKE) mutants MUTANT_JOBS=$(JOBS)
+	$(MAKE) -j$(JOBS) coverage formal mutants MUTANT_JOBS=$(JOBS)
 
 # Lint every shipped build
 lint:
