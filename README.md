@@ -140,8 +140,8 @@ The register headers for software are [sw/slk_regs.h](sw/slk_regs.h),
 
 The test command is `make ci`. The CI script `.ci/run` installs NumPy and
 SciPy in `build/venv` and then calls it. `make ci` runs `lint` and `elab`,
-then `test` and `measure` in one call, then `coverage` and `formal` in one
-call, and last `mutants`, each on all three blocks:
+then `test` and `measure` in one call, then `coverage`, `formal` and
+`mutants` in one call, each on all three blocks:
 
 | Target | What it does |
 | --- | --- |
@@ -159,11 +159,10 @@ runs of `test` and runs on its own only the cases that `test` runs on the team
 simulator alone. `mutants` takes the baseline of each named test from the
 runs of `test`. A run ends at 100 errors on either simulator.
 
-`.ci/run` took 30 minutes 17 seconds of wall time (196 minutes of processor
-time) on an 8-core machine, from a clean checkout
-with the gain engine included. Of that, the Python set-up, lint and
-elaboration took one minute, `test` with `measure` ten, `coverage` with
-`formal` four, and `mutants` sixteen.
+`.ci/run` took 26 minutes 13 seconds of wall time (181 minutes of processor
+time) on an 8-core machine, from a clean checkout with the gain engine
+included. The run before it, with the mutants after coverage and the proofs
+instead of beside them, took 30 minutes 17 seconds.
 
 These run outside CI: `make synth` and `make pnr` (synthesis, layout,
 equivalence and gate-level runs), `make test-icarus` (every directed case of
@@ -371,12 +370,6 @@ buffers that repair added.
   planted fault's copy from filling the disk, the baseline taken from the
   runs of `make test`, and the lint of a gain engine mutant in its own file
   list.
-- The CI run misses its aim of 30 minutes of wall time on 8 cores by
-  17 seconds (30 minutes 17 seconds for `.ci/run`, one measured run after
-  the Verilator builds were shared, coverage was taken from the test runs,
-  the mutants' baselines were taken from the test runs and the proofs were
-  run side by side). The 90 mutants now take half of it, and the 17 rows of
-  the gain tracker, which run its 610,000-clock unit test, are the longest.
 - Verilator gives no expression coverage and no line points on continuous
   assignments, so the coverage figure does not cover them.
 - The equivalence checker finds unknown values in the reference of five
