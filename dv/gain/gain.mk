@@ -33,7 +33,8 @@ GAIN_DIRECTED := \
 	timeout_at_batch_end:300000 \
 	framing:40000 \
 	refused_writes:40000 \
-	reset_mid_traffic:80000
+	reset_mid_traffic:80000 \
+	refused_writes_in_update:20000
 
 # Cases that close the engine's coverage
 include $(wildcard dv/gain/gain_cover.mk)

@@ -14,6 +14,8 @@ RESET_CLOCKS = 16
 ALL_CHANNELS = (1 << spec.CHANNELS) - 1
 # Clock of a TRACK or CTRL write's pready relative to its setup
 READY = spec.REGISTER_CLOCKS - 1
+# Clocks from a batch end to its update entering the loop, from the design
+L_TRACK = 5
 # Flags the reset FLAG_REJECT_MASK lets through
 PASSED_FLAGS = (spec.FLAG_SECOND_TRIGGER, spec.FLAG_RIDING, spec.FLAG_RATIO_INVALID, spec.FLAG_AFTER_LOSS,
                 1 << 11, 1 << 15)
@@ -242,6 +244,22 @@ def start(test, track=ALL_CHANNELS, masks=0, **values):
 
 
 FAST = dict(batch_log2=4, loop_gain=255, loop_shift=0, settle=64)
+
+
+def interleave(test, queues):
+    """Merge lists of records at random, each list kept in its own order."""
+    queues = [list(queue) for queue in queues if queue]
+    items = []
+    while queues:
+        index = int(test.rng.integers(0, len(queues)))
+        items.append(queues[index].pop(0))
+        if not queues[index]:
+            queues.pop(index)
+    return items
+
+
+def strobe_clocks(model, channel):
+    return {clock for clock, mask, _codes in model.strobes if mask >> channel & 1}
 
 
 # Registers
@@ -1069,6 +1087,94 @@ def refused_writes(seed=1):
     test.track(0)
     test.write(spec.LOOP_GAIN, 0x40, 0x0, intent="ok")
     test.read_channel(1)
+    test.finish()
+    return test
+
+
+@case
+def refused_writes_in_update(seed=1):
+    test = Case("refused_writes_in_update", seed)
+    peak, half_width = 25000, 1500
+    settle = 24
+    targets = (3, 8, 12)
+    background = [channel for channel in range(spec.CHANNELS) if channel not in targets]
+    code_min, code_max = 0x4000, 0xC000
+    for channel in range(spec.CHANNELS):
+        test.channel(channel, peak=peak, half_width=half_width, code_min=code_min, code_max=code_max)
+    start(test, track=ALL_CHANNELS, masks=spec.IRQ_LIMIT, batch_log2=4, loop_gain=100, loop_shift=0,
+          settle=settle, run_limit=0)
+
+    # Writes that only the running engine or the TRACK bit refuses
+    def refused(kind, channel):
+        if kind == "LOOP_GAIN":
+            return spec.LOOP_GAIN, 0xFF
+        if kind == "POLARITY":
+            return spec.POLARITY, 1
+        if kind == "CODE":
+            return address(channel, spec.CODE), 0x6000
+        if kind == "CODE_MIN":
+            return address(channel, spec.CODE_MIN), 0x9000
+        return address(channel, spec.CODE_MAX), 0x7000
+
+    kinds = ("LOOP_GAIN", "POLARITY", "CODE", "CODE_MIN", "CODE_MAX")
+    first = L_TRACK - 1
+    groups = [list(range(lowest, spec.L_UPDATE + 1, spec.REGISTER_CLOCKS))
+              for lowest in range(first, first + spec.REGISTER_CLOCKS)]
+
+    # Every kind at every offset: each group of offsets once per turn of the kinds
+    rounds = []
+    for group in groups:
+        for turn in range(len(kinds)):
+            rounds.append([(offset, kinds[(turn + position) % len(kinds)]) for position, offset in enumerate(group)])
+
+    placed = []
+    ends = []
+    clock = test.clock + 8
+    for number, plan in enumerate(rounds):
+        target = targets[number % len(targets)]
+        left = int(test.rng.integers(1, 6))
+        if number // len(targets) % 2:
+            left = 16 - left
+        sides = [0] * left + [1] * (16 - left)
+        test.rng.shuffle(sides)
+        mine = [(target, test.window_energy(peak, half_width, side)) for side in sides]
+        others = [(int(test.rng.choice(background)),
+                   test.window_energy(peak, half_width, int(test.rng.random() < 0.4))) for _ in range(24)]
+        items = interleave(test, [mine[:-1], others]) + [mine[-1]]
+        after = [(int(test.rng.choice(background)),
+                  test.window_energy(peak, half_width, int(test.rng.random() < 0.4))) for _ in range(10)]
+        clocks = test.records(items + after, start=max(clock, test.free_beat()), busy=0.7, longest=3)
+        end = clocks[len(items) - 1]
+        ends.append((target, end))
+
+        # Refused writes with pready at the chosen offsets from the batch end
+        for offset, kind in plan:
+            where, value = refused(kind, target)
+            test.write_ready_at(end + offset, where, value, intent="refused")
+            placed.append((kind, offset, target, end))
+        for where in (spec.LOOP_GAIN, spec.POLARITY, address(target, spec.CODE), address(target, spec.CODE_MIN),
+                      address(target, spec.CODE_MAX)):
+            test.read(where)
+        clock = end + settle + 8
+    test.after_stream(20)
+    test.read(spec.STATUS)
+    test.read_counters()
+
+    # Check that every marked batch end sent an update that changed the code
+    model = test.plan()
+    for target, end in ends:
+        if end + spec.L_UPDATE not in strobe_clocks(model, target):
+            raise ValueError(f"refused_writes_in_update: batch end of channel {target} at {end} moved no code")
+    reached = sorted({offset for _kind, offset, _target, _end in placed})
+    for kind in kinds:
+        offsets = sorted(offset for name, offset, _target, _end in placed if name == kind)
+        if offsets != list(range(first, spec.L_UPDATE + 1)):
+            raise ValueError(f"refused_writes_in_update: {kind} reached offsets {offsets}")
+    test.meta["checks"] = [
+        f"refused LOOP_GAIN, POLARITY, CODE, CODE_MIN and CODE_MAX writes with pready at t_b + {reached[0]} "
+        f"to t_b + {reached[-1]} of an acting batch end, every kind at every offset",
+        "each refused write changes nothing, and the update of that batch end changes the code"]
+    test.mark("refused_writes", placed)
     test.finish()
     return test
 
