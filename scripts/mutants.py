@@ -387,7 +387,7 @@ def make_copy(folder):
 
 
 def target_exists(folder, target):
-    result = subprocess.run(["make", "-C", str(folder), "-n", target],
+    result = subprocess.run(["make", "-C", str(folder), "-n", *target.split()],
                             stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
     return result.returncode == 0
 
@@ -395,7 +395,7 @@ def target_exists(folder, target):
 def run_make(folder, target, timeout, log):
     start = time.monotonic()
     with open(log, "w") as handle:
-        process = subprocess.Popen(["make", "-C", str(folder), target], stdout=handle,
+        process = subprocess.Popen(["make", "-C", str(folder), *target.split()], stdout=handle,
                                    stderr=subprocess.STDOUT, start_new_session=True)
         try:
             code = process.wait(timeout=timeout)
@@ -409,7 +409,7 @@ def run_make(folder, target, timeout, log):
 def judge(folder, target, code, log, message=None):
     if code == "timeout":
         return "timeout"
-    name, simulator = target[len("test-"):].rsplit("-", 1)
+    name, simulator = target.split()[0][len("test-"):].rsplit("-", 1)
     runs = folder / "build" / "test" / name / simulator
     if simulator == "verilator":
         built = (runs / "obj" / "sim").exists()
@@ -454,10 +454,12 @@ def find_line(lines, number, old):
 
 
 def targets(row):
-    # Each simulator column of a message table names a run and takes its result
+    # Each simulator column of a message table names a run and takes its result. Make
+    # variables may follow the test's name, such as NAME_DUT= for a four-state run.
     if not BY_MESSAGE:
         return [(row["test"], "status")]
-    return [(f"test-{row['test']}-{name}", name) for name in SIMULATORS if name in row]
+    test, *variables = row["test"].split()
+    return [(" ".join([f"test-{test}-{name}", *variables]), name) for name in SIMULATORS if name in row]
 
 
 def run_one(row, timeout):
@@ -488,7 +490,7 @@ def run_one(row, timeout):
 def earlier_pass(test):
     # Take the baseline from this tree's own runs of make test when they passed on the
     # committed sources, so make ci does not run the same simulations twice
-    if git("status", "--porcelain", "--untracked-files=no", capture=True).strip():
+    if " " in test or git("status", "--porcelain", "--untracked-files=no", capture=True).strip():
         return False
     name, simulator = test[len("test-"):].rsplit("-", 1)
     plan = subprocess.run(["make", "-C", str(ROOT), "-n", test], stdout=subprocess.PIPE,
@@ -509,7 +511,7 @@ def earlier_pass(test):
 def baseline(test, timeout):
     if earlier_pass(test):
         return "passes in make test", 0.0
-    folder = WORK / f"baseline-{test}"
+    folder = WORK / ("baseline-" + re.sub(r"[^\w.-]", "_", test))
     make_copy(folder)
     if not target_exists(folder, test):
         return "no target", 0.0
