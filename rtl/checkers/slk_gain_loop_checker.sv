@@ -229,13 +229,13 @@ module slk_gain_loop_checker
 
   // Reset and clock 0
   assert property (@(posedge clk) !rst_n |-> gain_strobe == '0)
-  else $error("loop: gain_strobe %b in reset", gain_strobe);
+  else $error("loop: gain_strobe %b in reset", $sampled(gain_strobe));
 
   assert property (@(posedge clk) !rst_n |-> gain_code == {GAIN_CHANNELS{CODE_RESET}})
   else $error("loop: a gain_code is not CODE_RESET in reset");
 
   assert property (@(posedge clk) first |-> gain_strobe == '1)
-  else $error("loop: gain_strobe %b in clock 0, all ones expected", gain_strobe);
+  else $error("loop: gain_strobe %b in clock 0, all ones expected", $sampled(gain_strobe));
 
   assert property (@(posedge clk) first |-> accumulator == {GAIN_CHANNELS{ACC_RESET}}
       && at_limit == '0)
@@ -246,16 +246,30 @@ module slk_gain_loop_checker
   else
     $error(
         "loop: gain_code differs from the integer part of the accumulator, channels %b",
-        code_mismatch
+        $sampled(
+            code_mismatch
+        )
     );
 
   assert property (@(posedge clk) disable iff (!rst_n)
       out_of_reset_q |-> (code_moved & ~gain_strobe) == '0)
-  else $error("loop: a code changed without its strobe, channels %b", code_moved & ~gain_strobe);
+  else
+    $error(
+        "loop: a code changed without its strobe, channels %b", $sampled(code_moved & ~gain_strobe)
+    );
 
   assert property (@(posedge clk) disable iff (!rst_n)
       out_of_reset_q |-> gain_strobe == expected_strobe)
-  else $error("loop: gain_strobe %b where %b was expected", gain_strobe, expected_strobe);
+  else
+    $error(
+        "loop: gain_strobe %b where %b was expected",
+        $sampled(
+            gain_strobe
+        ),
+        $sampled(
+            expected_strobe
+        )
+    );
 
   // Only an uncancelled update or a host write changes an accumulator or AT_LIMIT
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -263,22 +277,30 @@ module slk_gain_loop_checker
   else
     $error(
         "loop: an accumulator changed with no update or host write, channels %b",
-        (accumulator_moved | limit_moved) & ~done_onehot & ~host_write_q
+        $sampled(
+            (accumulator_moved | limit_moved) & ~done_onehot & ~host_write_q
+        )
     );
 
   assert property (@(posedge clk) disable iff (!rst_n)
       out_of_reset_q && entered_q[DONE_AGE] && !done
       |-> !accumulator_moved[done_channel] || host_write_q[done_channel])
-  else $error("loop: a cancelled update of channel %0d wrote its code", done_channel);
+  else $error("loop: a cancelled update of channel %0d wrote its code", $sampled(done_channel));
 
   // Result of every update
   assert property (@(posedge clk) disable iff (!rst_n) done |-> wide_t'(done_value) == expected_q)
   else
     $error(
         "loop: channel %0d accumulator 0x%06x after an update, 0x%06x expected",
-        done_channel,
-        done_value,
-        expected_q
+        $sampled(
+            done_channel
+        ),
+        $sampled(
+            done_value
+        ),
+        $sampled(
+            expected_q
+        )
     );
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -286,45 +308,69 @@ module slk_gain_loop_checker
   else
     $error(
         "loop: channel %0d AT_LIMIT %0d after an update, %0d expected",
-        done_channel,
-        at_limit[done_channel],
-        expected_clamp_q
+        $sampled(
+            done_channel
+        ),
+        $sampled(
+            at_limit[done_channel]
+        ),
+        $sampled(
+            expected_clamp_q
+        )
     );
 
   assert property (@(posedge clk) disable iff (!rst_n) done |-> move <= max_step_q)
   else
     $error(
         "loop: channel %0d moved from 0x%06x to 0x%06x, more than MAX_STEP",
-        done_channel,
-        old_q,
-        done_value
+        $sampled(
+            done_channel
+        ),
+        $sampled(
+            old_q
+        ),
+        $sampled(
+            done_value
+        )
     );
 
   assert property (@(posedge clk) disable iff (!rst_n)
       done |-> raise_q ? done_value >= old_q : done_value <= old_q)
-  else $error("loop: channel %0d moved against its step", done_channel);
+  else $error("loop: channel %0d moved against its step", $sampled(done_channel));
 
   assert property (@(posedge clk) disable iff (!rst_n)
       done && done_value < old_q |-> done_value >= low_limit_q)
-  else $error("loop: channel %0d moved down past CODE_MIN", done_channel);
+  else $error("loop: channel %0d moved down past CODE_MIN", $sampled(done_channel));
 
   assert property (@(posedge clk) disable iff (!rst_n)
       done && done_value > old_q |-> done_value <= high_limit_q)
-  else $error("loop: channel %0d moved up past CODE_MAX", done_channel);
+  else $error("loop: channel %0d moved up past CODE_MAX", $sampled(done_channel));
 
   // Counter strobes
   assert property (@(posedge clk) disable iff (!rst_n)
       out_of_reset_q |-> count_update_q == done_changed)
   else
     $error(
-        "loop: count.update %0d for a write that changed the code %0d", count_update_q, done_changed
+        "loop: count.update %0d for a write that changed the code %0d",
+        $sampled(
+            count_update_q
+        ),
+        $sampled(
+            done_changed
+        )
     );
 
   assert property (@(posedge clk) disable iff (!rst_n)
       out_of_reset_q |-> count_limit_q == (done && expected_clamp_q))
   else
     $error(
-        "loop: count.limit %0d where the clamp was %0d", count_limit_q, done && expected_clamp_q
+        "loop: count.limit %0d where the clamp was %0d",
+        $sampled(
+            count_limit_q
+        ),
+        $sampled(
+            done && expected_clamp_q
+        )
     );
 
   // Host code writes
@@ -332,18 +378,24 @@ module slk_gain_loop_checker
   else
     $error(
         "loop: a host code write did not load its code or clear AT_LIMIT, channels %b",
-        host_mismatch
+        $sampled(
+            host_mismatch
+        )
     );
 
   assert property (@(posedge clk) disable iff (!rst_n) code_write |-> !tracking[code_channel])
-  else $error("loop: code write of channel %0d while it tracks", code_channel);
+  else $error("loop: code write of channel %0d while it tracks", $sampled(code_channel));
 
   assert property (@(posedge clk) disable iff (!rst_n) !meets_write)
-  else $error("loop: code write of channel %0d meets an update of that channel", code_channel);
+  else
+    $error(
+        "loop: code write of channel %0d meets an update of that channel", $sampled(code_channel)
+    );
 
   // Hazards the loop relies on
   assert property (@(posedge clk) disable iff (!rst_n) !repeated)
-  else $error("loop: second update of channel %0d while one is in the loop", update_channel);
+  else
+    $error("loop: second update of channel %0d while one is in the loop", $sampled(update_channel));
 
   assert property (@(posedge clk) disable iff (!rst_n)
       out_of_reset_q && busy != '0 |-> !global_moved)
@@ -354,22 +406,30 @@ module slk_gain_loop_checker
   else
     $error(
         "loop: code limits changed while an update of the channel was in the loop, channels %b",
-        busy & settings_moved
+        $sampled(
+            busy & settings_moved
+        )
     );
 
   // Inputs in range
   assert property (@(posedge clk) disable iff (!rst_n)
       update_valid |-> int'(update_imbalance) <= IMBALANCE_LIMIT
       && int'(update_imbalance) >= -IMBALANCE_LIMIT)
-  else $error("loop: imbalance %0d out of range", update_imbalance);
+  else $error("loop: imbalance %0d out of range", $sampled(update_imbalance));
 
   assert property (@(posedge clk) disable iff (!rst_n)
       update_valid |-> 32'(update_channel) < NUM_CHANNELS)
-  else $error("loop: update of channel %0d, which does not exist", update_channel);
+  else $error("loop: update of channel %0d, which does not exist", $sampled(update_channel));
 
   // Channels that do not exist
   assert property (@(posedge clk) disable iff (!rst_n) out_of_reset_q |-> idle_mismatch == '0)
-  else $error("loop: a channel past NUM_CHANNELS left its reset state, channels %b", idle_mismatch);
+  else
+    $error(
+        "loop: a channel past NUM_CHANNELS left its reset state, channels %b",
+        $sampled(
+            idle_mismatch
+        )
+    );
 
 endmodule
 
