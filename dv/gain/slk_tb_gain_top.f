@@ -1,5 +1,5 @@
 dv/tb/slk_tb_sequencer.sv
-dv/gain/slk_tb_gain_apb_master.sv
+dv/tb/slk_tb_companion_apb_master.sv
 dv/analyzer/slk_tb_axis_source.sv
 dv/analyzer/slk_tb_beat_logger.sv
 dv/analyzer/slk_tb_irq_logger.sv

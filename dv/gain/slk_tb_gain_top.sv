@@ -67,6 +67,10 @@ module slk_tb_gain_top;
   int                           write_count;
   int                           error_responses;
   int                           worst_waits;
+  int                           abandoned_count;
+  int                           register_accesses;
+  int                           window_accesses;
+  int                           worst_window_waits;
   logic                         stopping;
   longint unsigned              max_clocks;
   int unsigned                  progress_clocks;
@@ -118,7 +122,10 @@ module slk_tb_gain_top;
       .error_count(sequencer_errors)
   );
 
-  slk_tb_gain_apb_master u_apb_master (
+  slk_tb_companion_apb_master #(
+      .LOG_NAME ("gain_apb.txt"),
+      .SEED_MASK(32'h5A17_C0DE)
+  ) u_apb_master (
       .clk(clk),
       .rst_n(rst_n),
       .clock_index(clock_index),
@@ -147,7 +154,11 @@ module slk_tb_gain_top;
       .read_count(read_count),
       .write_count(write_count),
       .error_responses(error_responses),
-      .worst_waits(worst_waits),
+      .abandoned_count(abandoned_count),
+      .register_accesses(register_accesses),
+      .window_accesses(window_accesses),
+      .worst_register_waits(worst_waits),
+      .worst_window_waits(worst_window_waits),
       .error_count(apb_errors)
   );
 
@@ -218,6 +229,7 @@ module slk_tb_gain_top;
              clock_total, logged_beats, irq_changes, read_count, write_count, error_responses);
     $display("[tb] %0d strobes in %0d clocks, worst wait states %0d", strobe_count, strobe_clocks,
              worst_waits);
+    if (abandoned_count != 0) $display("[tb] %0d accesses abandoned by reset", abandoned_count);
     if (unreached != 0)
       $display("ERROR %0d beats lie in reset segments the run never reached", unreached);
     if (reason.len() != 0 || total_errors() != 0 || unreached != 0) begin

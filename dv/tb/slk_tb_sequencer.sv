@@ -40,6 +40,7 @@ module slk_tb_sequencer #(
   localparam int OP_RESET = 7;
   localparam int OP_END = 8;
   localparam int OP_SYNC_AFTER = 9;
+  localparam int OP_ABORT = 10;
 
   localparam int MAX_TOKENS = MAX_ARGS + 2;
   localparam int unsigned ACCESS_CLOCKS = 4;
@@ -109,6 +110,7 @@ module slk_tb_sequencer #(
     if (same_word(text, "READY")) return OP_READY;
     if (same_word(text, "RESET")) return OP_RESET;
     if (same_word(text, "END")) return OP_END;
+    if (same_word(text, "ABORT")) return OP_ABORT;
     return -1;
   endfunction
 
@@ -122,6 +124,7 @@ module slk_tb_sequencer #(
       OP_SYNC, OP_SYNC_AFTER: return "SYNC";
       OP_READY: return "READY";
       OP_RESET: return "RESET";
+      OP_ABORT: return "ABORT";
       default: return "END";
     endcase
   endfunction
@@ -131,7 +134,7 @@ module slk_tb_sequencer #(
     case (op)
       OP_W, OP_WE: return 2;
       OP_R: return 3;
-      OP_RE, OP_RL, OP_READY, OP_RESET: return 1;
+      OP_RE, OP_RL, OP_READY, OP_RESET, OP_ABORT: return 1;
       default: return 0;
     endcase
   endfunction
@@ -139,7 +142,7 @@ module slk_tb_sequencer #(
   function automatic int args_high(input int op);
     case (op)
       OP_W, OP_WE, OP_R: return 3;
-      OP_RE, OP_RL, OP_READY, OP_RESET, OP_SYNC: return 1;
+      OP_RE, OP_RL, OP_READY, OP_RESET, OP_ABORT, OP_SYNC: return 1;
       default: return 0;
     endcase
   endfunction
@@ -278,19 +281,30 @@ module slk_tb_sequencer #(
       OP_W, OP_WE: return $sformatf("%s 0x%0h 0x%0h 0x%0h", op_name(op), first, second, third);
       OP_R: return $sformatf("R 0x%0h 0x%0h 0x%0h", first, second, third);
       OP_RE, OP_RL: return $sformatf("%s 0x%0h", op_name(op), first);
-      OP_READY, OP_RESET, OP_SYNC_AFTER: return $sformatf("%s %0d", op_name(op), first);
+      OP_READY, OP_RESET, OP_ABORT, OP_SYNC_AFTER: return $sformatf("%s %0d", op_name(op), first);
       default: return op_name(op);
     endcase
   endfunction
 
-  // Start the next command if its clock has come
-  task automatic dispatch();
+  // Start the next command if its clock has come, and give the op started or -1
+  task automatic dispatch(output int started);
     int     op;
     longint start;
+    started = -1;
     if (ended || next_command >= command_count || error_count != 0) return;
-    start = command_clock[next_command] > free_clock ? command_clock[next_command] : free_clock;
-    if (now_clock < start) return;
     op = command_op[next_command];
+    start = command_clock[next_command] > free_clock ? command_clock[next_command] : free_clock;
+
+    // ABORT keeps its own clock, whatever is under way, and fails once that clock has passed
+    if (op == OP_ABORT) begin
+      start = command_clock[next_command];
+      if (now_clock > start) begin
+        parse_error(COMMAND_FILE, command_line[next_command],
+                    $sformatf("ABORT for clock %0d reached only in clock %0d", start, now_clock));
+        return;
+      end
+    end
+    if (now_clock < start) return;
     $display("[tb] t=%0d %s line %0d: %s", now_clock, COMMAND_FILE, command_line[next_command],
              describe(op, command_arg[next_command][0], command_arg[next_command][1],
                       command_arg[next_command][2]));
@@ -316,7 +330,7 @@ module slk_tb_sequencer #(
         ready_percent <= command_arg[next_command][0] > 100 ? 8'd100 : 8'(command_arg[next_command][0]);
         free_clock = now_clock + 1;
       end
-      OP_RESET: begin
+      OP_RESET, OP_ABORT: begin
         // Low from this clock for n clocks, then clock 0 again
         rst_n <= 1'b0;
         reset_left = command_arg[next_command][0] < 1 ? 1 : int'(command_arg[next_command][0]);
@@ -326,6 +340,18 @@ module slk_tb_sequencer #(
       default: ended <= 1'b1;
     endcase
     next_command++;
+    started = op;
+  endtask
+
+  // Start the commands of this clock. An ABORT can share the clock of the
+  // command before it, so that reset falls in an access's setup clock.
+  task automatic dispatch_clock();
+    int op;
+    dispatch(op);
+    if (op >= 0 && op != OP_RESET && op != OP_ABORT && op != OP_END && next_command < command_count &&
+        command_op[next_command] == OP_ABORT) begin
+      dispatch(op);
+    end
   endtask
 
   initial begin
@@ -374,12 +400,12 @@ module slk_tb_sequencer #(
         rst_n <= 1'b1;
         now_clock = 0;
         clock_index <= '0;
-        dispatch();
+        dispatch_clock();
       end
     end else begin
       now_clock++;
       clock_index <= now_clock;
-      dispatch();
+      dispatch_clock();
 
       // Delayed sync pulse
       if (sync_clock >= 0 && now_clock == sync_clock) begin

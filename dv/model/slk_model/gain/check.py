@@ -33,24 +33,31 @@ class Report:
 
 
 def command_plan(path):
-    """Clock of every RESET and of END, and the APB accesses of each segment, from the command file."""
+    """Clock of every RESET, ABORT and END, the APB accesses of each segment, and whether each segment ends
+    in an ABORT, from the command file."""
     ends = []
+    aborted = []
     planned = [[]]
     has_end = False
     for clock, op, args, line in top_files.read_commands(path):
-        if op in ("RESET", "END"):
+        if op in ("RESET", "ABORT", "END"):
             ends.append(clock)
+            aborted.append(op == "ABORT")
             planned.append([])
             has_end = has_end or op == "END"
         elif op in ("W", "WE", "R", "RE", "RL"):
             planned[-1].append((op, args[0], line))
-    return ends, planned[:len(ends)], has_end
+    return ends, planned[:len(ends)], has_end, aborted
 
 
 def describe(access):
     kind = "W" if access.write else "R"
     return (f"line {access.line}: {kind} 0x{access.address:04x} ({spec.register_name(access.address)}) "
             f"ready at clock {access.ready}")
+
+
+def is_abandoned(access):
+    return getattr(access, "abandoned", False)
 
 
 def changes_of(levels):
@@ -72,7 +79,8 @@ class SegmentCheck:
     def __init__(self, report, number, logs, end_clock, checks):
         self.report = report
         self.number = number
-        self.beats, self.accesses, self.irq, self.strobes = logs
+        self.beats, accesses, self.irq, self.strobes = logs
+        self.accesses = [access for access in accesses if not is_abandoned(access)]
         self.end_clock = end_clock
         self.checks = checks
         self.counts = {"reads": 0, "writes": 0, "strobes": 0, "irq": 0, "conservation": 0}
@@ -221,8 +229,12 @@ class SegmentCheck:
                           f"{model.discarded} discarded + {under_way} under way (from {where}) = {wanted}")
 
 
-def check_completed(report, number, planned, accesses):
-    """Every planned access has a line in the log, in order, and the log has no other."""
+def check_completed(report, number, planned, accesses, abort_clock=None):
+    """Every planned access has a line in the log, in order, and the log has no other.
+
+    With abort_clock, the segment ends in an ABORT, and an access whose setup to pready clocks hold
+    that clock must be logged as abandoned in it. Every other access must have completed.
+    """
     for index, (op, address, line) in enumerate(planned):
         if index >= len(accesses):
             report.mismatch(f"segment {number}: {len(planned) - index} accesses of the command file, from line "
@@ -234,6 +246,22 @@ def check_completed(report, number, planned, accesses):
                             f"{'W' if access.write else 'R'} 0x{access.address:04x}, but command line {line} is "
                             f"{op} 0x{address:04x}")
             return
+        last = access.setup + spec.access_clocks(address) - 1
+        cut = abort_clock is not None and access.setup <= abort_clock <= last
+        if cut and not is_abandoned(access):
+            report.mismatch(f"segment {number}: {files.APB_LOG} line {access.line} completes the access of "
+                            f"command line {line}, which the ABORT in clock {abort_clock} should have abandoned")
+        elif is_abandoned(access) and not cut:
+            report.mismatch(f"segment {number}: {files.APB_LOG} line {access.line} shows the access of command "
+                            f"line {line} abandoned in clock {access.ready}, where no reset fell in its clocks "
+                            f"{access.setup} to {last}")
+        elif cut and access.ready != abort_clock:
+            report.mismatch(f"segment {number}: {files.APB_LOG} line {access.line} shows the access of command "
+                            f"line {line} abandoned in clock {access.ready}, but the ABORT is in clock "
+                            f"{abort_clock}")
+        elif cut:
+            report.info(f"segment {number}: the access of command line {line}, set up in clock {access.setup}, "
+                        f"was abandoned by the reset in clock {abort_clock}")
     if len(accesses) > len(planned):
         report.mismatch(f"segment {number}: {files.APB_LOG} has {len(accesses) - len(planned)} accesses beyond "
                         f"the command file's")
@@ -253,7 +281,7 @@ def check_folder(folder, report=None):
     if unknown:
         report.mismatch(f"case.json names unknown checks {unknown}")
     checks = [name for name in CHECKS if name not in skipped]
-    ends, planned, has_end = command_plan(os.path.join(folder, "cmds.txt"))
+    ends, planned, has_end, aborted = command_plan(os.path.join(folder, "cmds.txt"))
     if not has_end:
         report.mismatch("cmds.txt has no END")
     logs = {
@@ -272,7 +300,7 @@ def check_folder(folder, report=None):
     models = []
     for number in range(segments):
         accesses = logs[files.APB_LOG][number]
-        check_completed(report, number, planned[number], accesses)
+        check_completed(report, number, planned[number], accesses, ends[number] if aborted[number] else None)
         segment = SegmentCheck(report, number, (logs[files.BEATS_LOG][number], accesses,
                                                 logs[files.IRQ_LOG][number], logs[files.CODES_LOG][number]),
                                ends[number], checks)

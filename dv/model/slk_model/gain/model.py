@@ -158,6 +158,9 @@ class GainModel:
         self.beats.append((clock, last, data))
 
     def access(self, acc):
+        # A transfer that reset abandoned has no effect
+        if getattr(acc, "abandoned", False):
+            return
         if acc.ready <= self.done:
             raise ValueError(f"{acc.describe()} given after the model advanced to {self.done}")
         self.accesses.append(acc)
@@ -638,9 +641,13 @@ class GainModel:
         return sum(channel.left + channel.right for channel in self.channels)
 
     def run(self, beats, accesses, end_clock):
-        """Feed a whole segment in clock order and advance through end_clock or the last input."""
+        """Feed a whole segment in clock order and advance through end_clock or the last input.
+
+        An access that reset abandoned (abandoned set) has no effect, so it is left out and stays unjudged.
+        """
         for clock, last, data in beats:
             self.deliver(clock, last, data)
+        accesses = [acc for acc in accesses if not getattr(acc, "abandoned", False)]
         for acc in sorted(accesses, key=lambda item: item.ready):
             self.access(acc)
         last_input = max([beats[-1][0] if beats else -1] + [acc.ready for acc in accesses])
