@@ -34,7 +34,10 @@ GAIN_DIRECTED := \
 	framing:40000 \
 	refused_writes:40000 \
 	reset_mid_traffic:80000 \
-	refused_writes_in_update:20000
+	refused_writes_in_update:20000 \
+	uncapped_steps:400000 \
+	run_guard_release:20000 \
+	readout_stall_spacing:60000
 
 # Cases that close the engine's coverage
 include $(wildcard dv/gain/gain_cover.mk)

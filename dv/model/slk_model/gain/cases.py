@@ -599,6 +599,92 @@ def negative_rounding(seed=1):
     return test
 
 
+@case
+def uncapped_steps(seed=1):
+    test = Case("uncapped_steps", seed)
+    test.meta["checks"] = ["steps set by the product of |e| and LOOP_GAIN, the shift and rounding toward zero alone",
+                           "MAX_STEP above every step and equal to the largest", "both polarities, both signs of e",
+                           "codes away from the limits"]
+    peak, half_width = -18000, 1200
+    settle = 40
+    starts = (0x8000, 0x5A3C, 0xA1F7, 0x7001)
+
+    # Imbalances of one batch, the signs alternating per channel so the codes stay near their start
+    small = (2, 6, 14, 30, 50, 64, 4, 22, 62, 10)
+    large = (1024, 1000, 514, 2, 998, 26)
+    phases = [
+        (6, ((1, 0), (3, 0), (255, 0), (37, 3), (200, 5), (129, 7), (77, 4), (255, 8)), small, 4, 3),
+        (10, ((255, 0), (13, 9), (255, 12), (201, 15)), large, 2, 3),
+        (15, ((255, 3),), (32766,), 1, 1),
+    ]
+    steps = []
+    expected = []
+    for number, (batch_log2, pairs, sizes, width, turns) in enumerate(phases):
+        # One reset segment per batch size, so the counter rules hold in each
+        if number:
+            test.after_stream(10)
+            test.reset(RESET_CLOCKS)
+        size = 1 << batch_log2
+        channels = range(width)
+        accumulators = {channel: starts[channel] << spec.FRACTION_BITS for channel in channels}
+        test.globals(settle=settle)
+        for channel in channels:
+            test.channel(channel, peak=peak, half_width=half_width, code=starts[channel])
+        for polarity in (0, 1):
+            for gain, shift in pairs:
+                largest = max(sizes) * gain >> shift
+                max_step = largest if (gain, shift) == (255, 0) else 0xFFFFFF
+                test.after_stream(10)
+                test.ctrl(False)
+                start(test, track=sum(1 << channel for channel in channels), polarity=polarity,
+                      batch_log2=batch_log2, loop_gain=gain, loop_shift=shift, max_step=max_step, settle=settle,
+                      run_limit=0)
+                clock = test.clock + 4
+                for turn in range(turns):
+                    queues = []
+                    for channel in channels:
+                        imbalance = sizes[int(test.rng.integers(0, len(sizes)))]
+                        if (turn + channel + shift) % 2:
+                            imbalance = -imbalance
+                        left = (size - imbalance) // 2
+                        sides = [0] * left + [1] * (size - left)
+                        test.rng.shuffle(sides)
+                        queues.append([(channel, test.window_energy(peak, half_width, side)) for side in sides])
+
+                        # Move by the specification's step, with no cap and no clamp
+                        magnitude = abs(imbalance) * gain // (1 << shift)
+                        sign = 1 if imbalance > 0 else -1
+                        accumulators[channel] += sign * magnitude if polarity else -sign * magnitude
+                        steps.append((polarity, gain, shift, imbalance, magnitude, max_step))
+                    test.records(interleave(test, queues), start=max(clock, test.free_beat()),
+                                 busy=0.8 if batch_log2 < 15 else 1.0, longest=3)
+                    clock = test.free_beat() + settle + 4
+                    test.at(max(test.clock, clock - 2))
+                    for channel in channels:
+                        test.read(address(channel, spec.CODE))
+                test.read(spec.COUNTER_OFFSET["UPDATES"])
+        expected.append(accumulators)
+    test.after_stream(20)
+    test.read(spec.STATUS)
+
+    # Check that every record counted, no step was capped or clamped, and the accumulators are those planned
+    test.plan()
+    low, high = 0x1000 << spec.FRACTION_BITS, 0xF000 << spec.FRACTION_BITS
+    for accumulators, model in zip(expected, test.models):
+        counts = model.counters()
+        if counts["SETTLE_SKIPS"] or counts["OUT_OF_WINDOW"] or model.sticky & spec.LIMIT:
+            raise ValueError("uncapped_steps: a record was skipped or out of window, or an update was clamped")
+        for channel, accumulator in accumulators.items():
+            if model.accumulator(channel) != accumulator or not low < accumulator < high:
+                raise ValueError(f"uncapped_steps: channel {channel} ends at {model.accumulator(channel):#x}, "
+                                 f"planned {accumulator:#x}")
+    if [step for step in steps if step[4] > step[5]]:
+        raise ValueError("uncapped_steps: a planned step exceeds MAX_STEP")
+    test.mark("steps", steps)
+    test.finish()
+    return test
+
+
 # Settle
 @case
 def settle_edges(seed=1):
@@ -717,6 +803,99 @@ def readout_stall(seed=1):
 
 
 @case
+def readout_stall_spacing(seed=1):
+    test = Case("readout_stall_spacing", seed)
+    test.meta["checks"] = ["after a stall, queued records of one channel two and four clocks apart across an "
+                           "acting batch end", "the same across the end of its settle, for the reset SETTLE after "
+                           "a second stall and for short SETTLE values within one burst"]
+    peak, half_width = 60000, 3000
+    size = 16
+    filled = 12
+    queued = spec.RECORD_DEPTH
+    for channel in (0, 1):
+        test.channel(channel, peak=peak, half_width=half_width)
+    ends = []
+    skips = []
+
+    def burst(channels, first, sides=None):
+        """Each channel's queue of records back to back, channel by channel; returns (channel, t_r) pairs."""
+        placed = []
+        spacing = 2 * len(channels)
+        for index in range(queued):
+            for position, channel in enumerate(channels):
+                side = 1 if sides is None else sides[index]
+                when = first + spacing * index + 2 * position
+                test.record(channel, test.window_energy(peak, half_width, side), when)
+                placed.append((channel, when))
+        return placed
+
+    def scenario(channels, settle, stall, again):
+        # Start tracking with empty batches, and fill each to four records short of its end once the settles are over
+        test.after_stream(10)
+        test.ctrl(False)
+        start(test, track=sum(1 << channel for channel in channels), batch_log2=4, loop_gain=100, loop_shift=0,
+              settle=settle, run_limit=0)
+        sides = {channel: [0] * 3 + [1] * (filled - 3) for channel in channels}
+        for channel in channels:
+            test.rng.shuffle(sides[channel])
+        items = interleave(test, [[(channel, test.window_energy(peak, half_width, side)) for side in sides[channel]]
+                                  for channel in channels])
+        quiet = max([test.clock + 4] + [end + spec.L_UPDATE + settled for owner, end, _when, settled in skips
+                                         if owner in channels])
+        test.records(items, start=quiet, busy=0.6, longest=6)
+
+        # The stall, then the queues drain: the fourth record of each channel ends its batch
+        placed = burst(channels, test.free_beat() + stall)
+        batch_end = {}
+        for channel in channels:
+            mine = [when for owner, when in placed if owner == channel]
+            batch_end[channel] = mine[size - filled - 1]
+            ends.append((channel, batch_end[channel]))
+            skips.extend((channel, batch_end[channel], when, settle) for when in mine[size - filled:])
+        test.at(max(test.clock, test.free_beat() + 2))
+        test.read(address(channels[0], spec.STATE))
+        test.read(spec.COUNTER_OFFSET["SETTLE_SKIPS"])
+
+        # A second stall ends three records ahead of the settle end
+        if again:
+            spacing = 2 * len(channels)
+            placed = burst(channels, batch_end[channels[0]] + settle - 3 * spacing,
+                           sides=[int(test.rng.integers(0, 2)) for _ in range(queued)])
+            for channel in channels:
+                skips.extend((channel, batch_end[channel], when, settle)
+                             for owner, when in placed if owner == channel)
+            test.at(max(test.clock, batch_end[channels[0]] + settle // 2))
+            test.read(address(channels[0], spec.STATE))
+        test.after_stream(10)
+        test.read(spec.COUNTER_OFFSET["SETTLE_SKIPS"])
+        test.read(spec.COUNTER_OFFSET["WINDOWED"])
+        for channel in channels:
+            test.read(address(channel, spec.COUNT))
+            test.read(address(channel, spec.LAST))
+
+    # The reset SETTLE over long stalls, then short ones inside one burst
+    for channels, stall, again in (((0,), 5000, True), ((0, 1), 4095, True), ((1,), 4096, False)):
+        scenario(channels, 4096, stall, again)
+    for channels, settle in (((0,), 3), ((0,), 4), ((0,), 7), ((0,), 8), ((0, 1), 4), ((0, 1), 5), ((0, 1), 8),
+                             ((0, 1), 9), ((0, 1), 13)):
+        scenario(channels, settle, int(test.rng.integers(300, 1200)), False)
+    test.read_counters()
+
+    # Check the batch ends, and the skips against the settle rule
+    model = test.plan()
+    for channel, end in ends:
+        if end + spec.L_UPDATE not in strobe_clocks(model, channel):
+            raise ValueError(f"readout_stall_spacing: batch end of channel {channel} at {end} moved no code")
+    expected = sum(1 for _channel, end, when, settle in skips if end < when < end + settle)
+    if model.counters()["SETTLE_SKIPS"] != expected:
+        raise ValueError(f"readout_stall_spacing: {model.counters()['SETTLE_SKIPS']} skips, the rule gives {expected}")
+    test.mark("batch_ends", ends)
+    test.mark("after_end", [(channel, when - end, settle) for channel, end, when, settle in skips])
+    test.finish()
+    return test
+
+
+@case
 def run_guard(seed=1):
     test = Case("run_guard", seed)
     test.meta["checks"] = ["a run just below RUN_LIMIT and at it", "a locked batch ends a run",
@@ -755,6 +934,106 @@ def run_guard(seed=1):
         test.ctrl(False)
         start(test, track=0x1800, masks=spec.IRQ_LOST, run_limit=limit)
         clock = batches([(0, 16), (1, 15), (2, 14), (3, 13)], test.clock + 4)
+    test.finish()
+    return test
+
+
+@case
+def run_guard_release(seed=1):
+    test = Case("run_guard_release", seed)
+    test.meta["checks"] = ["an acting batch right after a TRACK clear and set releases a held channel",
+                           "another acting batch a few batches later", "the run restarts, so the guard fires again "
+                           "only after RUN_LIMIT batches", "a half-filled held batch discarded at the release",
+                           "release by ENABLE cleared and set", "a channel left held beside a released one"]
+    peak, half_width = 12000, 600
+    settle = 40
+    both = 0x0240
+    for channel in (6, 9):
+        test.channel(channel, peak=peak, half_width=half_width)
+    start(test, track=both, masks=spec.IRQ_LOST, batch_log2=4, loop_gain=64, loop_shift=0, settle=settle,
+          run_limit=3, deadband=2)
+    outcomes = []
+
+    def play(plan, clock, busy=0.7):
+        """One batch of each channel in plan {channel: (left, right, acts)}, interleaved; returns the next clock."""
+        queues = []
+        for channel, (left, right, _acts) in plan.items():
+            sides = [0] * left + [1] * right
+            test.rng.shuffle(sides)
+            queues.append([(channel, test.window_energy(peak, half_width, side)) for side in sides])
+        items = interleave(test, queues)
+        clocks = test.records(items, start=max(clock, test.free_beat()), busy=busy, longest=4)
+        for channel, (_left, _right, acts) in plan.items():
+            end = max(when for when, (owner, _energy) in zip(clocks, items) if owner == channel)
+            outcomes.append((channel, end, acts))
+        return test.free_beat() + settle + 8
+
+    def states():
+        test.read(address(6, spec.STATE))
+        test.read(address(9, spec.STATE))
+
+    # Two acting batches of one sign, the third fires the guard, then held batches of both signs
+    clock = test.clock + 4
+    clock = play({6: (2, 14, True), 9: (14, 2, True)}, clock)
+    clock = play({6: (3, 13, True), 9: (13, 3, True)}, clock)
+    clock = play({6: (1, 15, False), 9: (12, 4, False)}, clock)
+    clock = play({6: (11, 5, False), 9: (4, 12, False)}, clock)
+    test.at(max(test.clock, clock))
+    states()
+    test.read(spec.STATUS)
+
+    # Half a held batch of channel 6, then its release by TRACK; a record in the clock of the set is not taken
+    test.records([(6, test.window_energy(peak, half_width, side)) for side in (0, 1, 1, 0, 1, 1, 1)],
+                 start=max(clock, test.free_beat()))
+    test.at(max(test.clock, test.free_beat() + 4))
+    test.track(0x0200)
+    release = test.track(both).ready
+    test.record(6, peak, release)
+    states()
+    clock = play({6: (3, 13, True), 9: (3, 13, False)}, release + 1, busy=1.0)
+    test.at(max(test.clock, clock - settle))
+    states()
+
+    # A locked batch, then acting batches of the other sign until the guard fires again
+    clock = play({6: (8, 8, False), 9: (9, 7, False)}, clock)
+    clock = play({6: (12, 4, True)}, clock)
+    test.at(max(test.clock, clock - settle))
+    states()
+    clock = play({6: (13, 3, True)}, clock)
+    clock = play({6: (15, 1, False)}, clock)
+    test.at(max(test.clock, clock))
+    states()
+    test.write(spec.STATUS, spec.LOST, intent="ok")
+
+    # Release of both by ENABLE, the first record of channel 6 in the clock tracking starts
+    test.ctrl(False)
+    release = test.ctrl(True, spec.IRQ_LOST).ready
+    states()
+    clock = play({6: (14, 2, True), 9: (2, 14, True)}, release, busy=1.0)
+    clock = play({6: (13, 3, True), 9: (10, 6, True)}, clock)
+    clock = play({6: (12, 4, False), 9: (9, 7, False)}, clock)
+    test.at(max(test.clock, clock))
+    states()
+
+    # Release with records of channel 6 between the clear and the set, which are not taken
+    test.track(0x0200)
+    pause = test.clock + 8
+    test.records([(6, test.window_energy(peak, half_width, 1)) for _ in range(6)], start=pause, busy=1.0)
+    test.at(test.free_beat() + 2)
+    release = test.track(both).ready
+    clock = play({6: (4, 12, True)}, release + 1)
+    clock = play({6: (5, 11, True), 9: (8, 8, False)}, clock)
+    test.at(max(test.clock, clock))
+    states()
+    test.read_counters()
+
+    # Check that exactly the batches meant to act moved their codes
+    model = test.plan()
+    for channel, end, acts in outcomes:
+        if (end + spec.L_UPDATE in strobe_clocks(model, channel)) != acts:
+            raise ValueError(f"run_guard_release: batch end of channel {channel} at {end} "
+                             f"{'moved no code' if acts else 'moved the code'}")
+    test.mark("batch_ends", outcomes)
     test.finish()
     return test
 
