@@ -9,112 +9,112 @@ module slk_tb_gain_system;
   localparam int unsigned PROGRESS_CLOCKS = 20000;
 
   // Clock, 2 ns
-  logic                                   clk;
+  logic                                      clk;
 
   // Discriminator ports
-  logic                                   rst_n;
-  logic            [ 14*NUM_CHANNELS-1:0] adc_data;
-  logic            [    NUM_CHANNELS-1:0] adc_valid;
-  logic            [    NUM_CHANNELS-1:0] adc_over_range;
-  logic                                   sync_in;
-  logic                                   psel;
-  logic                                   penable;
-  logic                                   pwrite;
-  logic            [                15:0] paddr;
-  logic            [                31:0] pwdata;
-  logic            [                 3:0] pstrb;
-  logic            [                 2:0] pprot;
-  logic            [                31:0] prdata;
-  logic                                   pready;
-  logic                                   pslverr;
-  logic                                   m_axis_tvalid;
-  logic                                   m_axis_tready;
-  logic            [               127:0] m_axis_tdata;
-  logic                                   m_axis_tlast;
+  logic                                      rst_n;
+  logic            [    14*NUM_CHANNELS-1:0] adc_data;
+  logic            [       NUM_CHANNELS-1:0] adc_valid;
+  logic            [       NUM_CHANNELS-1:0] adc_over_range;
+  logic                                      sync_in;
+  logic                                      psel;
+  logic                                      penable;
+  logic                                      pwrite;
+  logic            [                   15:0] paddr;
+  logic            [                   31:0] pwdata;
+  logic            [                    3:0] pstrb;
+  logic            [                    2:0] pprot;
+  logic            [                   31:0] prdata;
+  logic                                      pready;
+  logic                                      pslverr;
+  logic                                      m_axis_tvalid;
+  logic                                      m_axis_tready;
+  logic            [                  127:0] m_axis_tdata;
+  logic                                      m_axis_tlast;
 
   // Gain engine ports
-  logic                                   gain_rst_n;
-  logic                                   s_axis_tvalid;
-  logic                                   s_axis_tready;
-  logic            [               127:0] s_axis_tdata;
-  logic                                   s_axis_tlast;
-  logic                                   gain_psel;
-  logic                                   gain_penable;
-  logic                                   gain_pwrite;
-  logic            [                15:0] gain_paddr;
-  logic            [                31:0] gain_pwdata;
-  logic            [                 3:0] gain_pstrb;
-  logic            [                 2:0] gain_pprot;
-  logic            [                31:0] gain_prdata;
-  logic                                   gain_pready;
-  logic                                   gain_pslverr;
-  logic                                   irq;
+  logic                                      gain_rst_n;
+  logic                                      s_axis_tvalid;
+  logic                                      s_axis_tready;
+  logic            [                  127:0] s_axis_tdata;
+  logic                                      s_axis_tlast;
+  logic                                      gain_psel;
+  logic                                      gain_penable;
+  logic                                      gain_pwrite;
+  logic            [                   15:0] gain_paddr;
+  logic            [                   31:0] gain_pwdata;
+  logic            [                    3:0] gain_pstrb;
+  logic            [                    2:0] gain_pprot;
+  logic            [                   31:0] gain_prdata;
+  logic                                      gain_pready;
+  logic                                      gain_pslverr;
+  logic                                      irq;
   logic            [NUM_CHANNELS*CODE_W-1:0] gain_code;
-  logic            [    NUM_CHANNELS-1:0] gain_strobe;
+  logic            [       NUM_CHANNELS-1:0] gain_strobe;
 
   // Discriminator sequencer requests
-  logic            [                63:0] clock_index;
-  logic            [                63:0] clock_total;
-  logic                                   apb_start;
-  logic                                   apb_write;
-  logic                                   apb_expect_error;
-  logic                                   apb_check_status;
-  logic                                   apb_check_data;
-  logic            [                15:0] apb_addr;
-  logic            [                31:0] apb_wdata;
-  logic            [                 3:0] apb_strb;
-  logic            [                31:0] apb_expected;
-  logic            [                31:0] apb_mask;
-  logic            [                31:0] apb_line;
-  logic                                   sync_start;
-  logic            [                 7:0] ready_percent;
-  logic                                   ended;
+  logic            [                   63:0] clock_index;
+  logic            [                   63:0] clock_total;
+  logic                                      apb_start;
+  logic                                      apb_write;
+  logic                                      apb_expect_error;
+  logic                                      apb_check_status;
+  logic                                      apb_check_data;
+  logic            [                   15:0] apb_addr;
+  logic            [                   31:0] apb_wdata;
+  logic            [                    3:0] apb_strb;
+  logic            [                   31:0] apb_expected;
+  logic            [                   31:0] apb_mask;
+  logic            [                   31:0] apb_line;
+  logic                                      sync_start;
+  logic            [                    7:0] ready_percent;
+  logic                                      ended;
 
   // Gain engine sequencer requests
-  logic            [                63:0] gain_clock_index;
-  logic            [                63:0] gain_clock_total;
-  logic                                   gain_apb_start;
-  logic                                   gain_apb_write;
-  logic                                   gain_apb_expect_error;
-  logic                                   gain_apb_check_status;
-  logic                                   gain_apb_check_data;
-  logic            [                15:0] gain_apb_addr;
-  logic            [                31:0] gain_apb_wdata;
-  logic            [                 3:0] gain_apb_strb;
-  logic            [                31:0] gain_apb_expected;
-  logic            [                31:0] gain_apb_mask;
-  logic            [                31:0] gain_apb_line;
-  logic                                   gain_sync_start;
-  logic            [                 7:0] gain_ready_percent;
-  logic                                   gain_ended;
+  logic            [                   63:0] gain_clock_index;
+  logic            [                   63:0] gain_clock_total;
+  logic                                      gain_apb_start;
+  logic                                      gain_apb_write;
+  logic                                      gain_apb_expect_error;
+  logic                                      gain_apb_check_status;
+  logic                                      gain_apb_check_data;
+  logic            [                   15:0] gain_apb_addr;
+  logic            [                   31:0] gain_apb_wdata;
+  logic            [                    3:0] gain_apb_strb;
+  logic            [                   31:0] gain_apb_expected;
+  logic            [                   31:0] gain_apb_mask;
+  logic            [                   31:0] gain_apb_line;
+  logic                                      gain_sync_start;
+  logic            [                    7:0] gain_ready_percent;
+  logic                                      gain_ended;
 
   // Results of the models
-  int                                     sequencer_errors;
-  int                                     lane_errors;
-  int                                     apb_errors;
-  int                                     sink_errors;
-  int                                     line_count;
-  int                                     read_count;
-  int                                     write_count;
-  int                                     record_count;
-  int                                     gain_sequencer_errors;
-  int                                     gain_apb_errors;
-  int                                     beat_errors;
-  int                                     irq_errors;
-  int                                     code_errors;
-  int                                     logged_beats;
-  int                                     irq_changes;
-  int                                     strobe_clocks;
-  int                                     strobe_count;
-  int                                     gain_reads;
-  int                                     gain_writes;
-  int                                     gain_error_responses;
-  int                                     worst_waits;
-  logic                                   gain_apb_idle;
-  logic                                   stopping;
-  longint unsigned                        max_clocks;
-  int unsigned                            progress_clocks;
-  int unsigned                            drain_clocks;
+  int                                        sequencer_errors;
+  int                                        lane_errors;
+  int                                        apb_errors;
+  int                                        sink_errors;
+  int                                        line_count;
+  int                                        read_count;
+  int                                        write_count;
+  int                                        record_count;
+  int                                        gain_sequencer_errors;
+  int                                        gain_apb_errors;
+  int                                        beat_errors;
+  int                                        irq_errors;
+  int                                        code_errors;
+  int                                        logged_beats;
+  int                                        irq_changes;
+  int                                        strobe_clocks;
+  int                                        strobe_count;
+  int                                        gain_reads;
+  int                                        gain_writes;
+  int                                        gain_error_responses;
+  int                                        worst_waits;
+  logic                                      gain_apb_idle;
+  logic                                      stopping;
+  longint unsigned                           max_clocks;
+  int unsigned                               progress_clocks;
+  int unsigned                               drain_clocks;
 
   initial clk = 1'b0;
   always #1 clk = !clk;
@@ -201,6 +201,7 @@ module slk_tb_gain_system;
       .CODE_W(CODE_W),
       .CODE_CENTER(int'(CODE_RESET))
   ) u_lanes (
+      .clk(clk),
       .rst_n(rst_n),
       .clock_index(clock_index),
       .gain_code(gain_code),
@@ -369,14 +370,17 @@ module slk_tb_gain_system;
     u_beat_logger.close_log();
     u_irq_logger.close_log();
     u_code_logger.close_log();
+    u_lanes.close_log();
     $display("[tb] %0d clocks, %0d stimulus lines, %0d records, %0d reads, %0d writes",
              clock_total, line_count, record_count, read_count, write_count);
-    $display("[tb] gain engine: %0d beats, %0d strobes in %0d clocks, %0d irq changes, %0d reads, %0d writes",
-             logged_beats, strobe_count, strobe_clocks, irq_changes, gain_reads, gain_writes);
+    $display(
+        "[tb] gain engine: %0d beats, %0d strobes in %0d clocks, %0d irq changes, %0d reads, %0d writes",
+        logged_beats, strobe_count, strobe_clocks, irq_changes, gain_reads, gain_writes);
     $display("[tb] gain engine: %0d error responses, worst wait states %0d", gain_error_responses,
              worst_waits);
     if (reason.len() != 0 || total_errors() != 0) begin
-      if (reason.len() != 0) $display("FAIL slk_tb_gain_system: %0d errors, %s", total_errors(), reason);
+      if (reason.len() != 0)
+        $display("FAIL slk_tb_gain_system: %0d errors, %s", total_errors(), reason);
       else $display("FAIL slk_tb_gain_system: %0d errors", total_errors());
       $fatal(1, "testbench failed");
     end

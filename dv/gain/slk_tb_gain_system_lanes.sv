@@ -8,29 +8,43 @@ module slk_tb_gain_system_lanes #(
     parameter real CODES_PER_DOUBLING = 512.0,
     parameter real PULSE_STEPS = 4.0
 ) (
-    input  logic                              rst_n,
-    input  logic [                      63:0] clock_index,
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic [                   63:0] clock_index,
     input  logic [NUM_CHANNELS*CODE_W-1:0] gain_code,
-    output logic [         14*NUM_CHANNELS-1:0] adc_data,
-    output logic [            NUM_CHANNELS-1:0] adc_valid,
-    output logic [            NUM_CHANNELS-1:0] adc_over_range,
-    output int                                line_count,
-    output int                                error_count
+    output logic [    14*NUM_CHANNELS-1:0] adc_data,
+    output logic [       NUM_CHANNELS-1:0] adc_valid,
+    output logic [       NUM_CHANNELS-1:0] adc_over_range,
+    output int                             line_count,
+    output int                             error_count
 );
 
   localparam int unsigned WORDS = MAX_LINES * NUM_CHANNELS;
   localparam int SAMPLE_MAX = 16383;
+  localparam int unsigned WORD_W = 16;
 
-  logic  [15:0] base      [WORDS];
-  logic  [15:0] pulse     [WORDS];
-  string        case_dir;
-  int           pulse_lines;
-  int           line_index;
-  logic         past_end;
-  logic  [15:0] word;
-  real          gain;
-  real          level;
-  int           sample;
+  logic            [      15:0] base         [       WORDS];
+  logic            [      15:0] pulse        [       WORDS];
+  string                        case_dir;
+  int                           pulse_lines;
+  int                           line_index;
+  logic                         past_end;
+  logic            [      15:0] word;
+  real                          gain;
+  real                          level;
+  int                           sample;
+
+  // Log of the driven input
+  int                           log_file;
+  string                        out_dir;
+  string                        write_error;
+  logic                         logged_any;
+  logic            [      63:0] logged_index;
+  logic            [CODE_W-1:0] logged_code  [NUM_CHANNELS];
+  logic            [WORD_W-1:0] driven_word;
+  longint unsigned              driven_lines;
+  longint unsigned              word_sum     [NUM_CHANNELS];
+  longint unsigned              weighted_sum [NUM_CHANNELS];
 
   function automatic int hex_digit(input byte character);
     int code;
@@ -39,6 +53,10 @@ module slk_tb_gain_system_lanes #(
     if (code >= "a" && code <= "f") return code - "a" + 10;
     if (code >= "A" && code <= "F") return code - "A" + 10;
     return -1;
+  endfunction
+
+  function automatic real code_gain(input logic [CODE_W-1:0] code);
+    return 2.0 ** ((real'(code) - real'(CODE_CENTER)) / CODES_PER_DOUBLING);
   endfunction
 
   // Read a file of NUM_CHANNELS words of four hex digits per line, into base or pulse
@@ -90,7 +108,8 @@ module slk_tb_gain_system_lanes #(
       end
       if (words == 0 && !bad) continue;
       if (bad || words != NUM_CHANNELS) begin
-        $display("ERROR %s:%0d: expected %0d words of four hex digits", path, lines + 1, NUM_CHANNELS);
+        $display("ERROR %s:%0d: expected %0d words of four hex digits", path, lines + 1,
+                 NUM_CHANNELS);
         error_count++;
       end else if (lines >= MAX_LINES) begin
         $display("ERROR %s: more than %0d lines", path, MAX_LINES);
@@ -104,10 +123,24 @@ module slk_tb_gain_system_lanes #(
   endtask
 
   initial begin
-    line_count  = 0;
-    pulse_lines = 0;
-    error_count = 0;
+    line_count   = 0;
+    pulse_lines  = 0;
+    error_count  = 0;
+    logged_any   = 1'b0;
+    logged_index = '0;
+    driven_lines = 0;
+    for (int lane = 0; lane < NUM_CHANNELS; lane++) begin
+      logged_code[lane] = '0;
+      word_sum[lane] = 0;
+      weighted_sum[lane] = 0;
+    end
     if (!$value$plusargs("case=%s", case_dir)) case_dir = ".";
+    if (!$value$plusargs("out=%s", out_dir)) out_dir = case_dir;
+    log_file = $fopen({out_dir, "/lanes.txt"}, "w");
+    if (log_file == 0) begin
+      $display("ERROR cannot write %s/lanes.txt", out_dir);
+      error_count++;
+    end
     load({case_dir, "/stim.hex"}, 1'b0, line_count);
     load({case_dir, "/pulse.hex"}, 1'b1, pulse_lines);
     if (error_count == 0 && (line_count == 0 || pulse_lines != line_count)) begin
@@ -124,8 +157,8 @@ module slk_tb_gain_system_lanes #(
     else if (past_end) line_index = line_count > 0 ? line_count - 1 : 0;
     else line_index = int'(clock_index);
     for (int lane = 0; lane < NUM_CHANNELS; lane++) begin
-      word = line_count == 0 ? 16'h0 : base[line_index*NUM_CHANNELS+lane];
-      gain = 2.0 ** ((real'(gain_code[lane*CODE_W+:CODE_W]) - real'(CODE_CENTER)) / CODES_PER_DOUBLING);
+      word  = line_count == 0 ? 16'h0 : base[line_index*NUM_CHANNELS+lane];
+      gain  = code_gain(gain_code[lane*CODE_W+:CODE_W]);
       level = real'(word[13:0]);
       if (rst_n && !past_end && line_count != 0) begin
         level = level + real'(pulse[line_index*NUM_CHANNELS+lane]) / PULSE_STEPS * gain;
@@ -136,5 +169,45 @@ module slk_tb_gain_system_lanes #(
       adc_over_range[lane] = (word[14] || level > real'(SAMPLE_MAX) + 0.5) && !(rst_n && past_end);
     end
   end
+
+  // Log each stimulus line as driven, between edges where nothing moves. A gain line gives
+  // the line from which a lane's code holds, with the exact bits of its gain, so the model
+  // can rebuild the samples, and the sums let it prove that it did.
+  always @(negedge clk) begin
+    if (rst_n && line_count != 0 && clock_index < 64'(line_count) &&
+        (!logged_any || clock_index != logged_index)) begin
+      if (logged_any && clock_index < logged_index && log_file != 0) $fdisplay(log_file, "RESTART");
+      for (int lane = 0; lane < NUM_CHANNELS; lane++) begin
+        if (!logged_any || gain_code[lane*CODE_W+:CODE_W] != logged_code[lane]) begin
+          logged_code[lane] = gain_code[lane*CODE_W+:CODE_W];
+          if (log_file != 0) begin
+            $fdisplay(log_file, "G %0d %0d %04h %016h", clock_index, lane, logged_code[lane],
+                      $realtobits(code_gain(logged_code[lane])));
+          end
+        end
+        driven_word = {adc_valid[lane], adc_over_range[lane], adc_data[14*lane+:14]};
+        word_sum[lane] += 64'(driven_word);
+        weighted_sum[lane] += 64'(driven_word) * (clock_index + 1);
+      end
+      logged_any   = 1'b1;
+      logged_index = clock_index;
+      driven_lines++;
+    end
+  end
+
+  // Write the sums and close the log, reporting a write that failed on the way
+  task automatic close_log();
+    if (log_file != 0) begin
+      for (int lane = 0; lane < NUM_CHANNELS; lane++) begin
+        $fdisplay(log_file, "S %0d %0d %016h %016h", lane, driven_lines, word_sum[lane],
+                  weighted_sum[lane]);
+      end
+      $fflush(log_file);
+      if ($ferror(log_file, write_error) != 0)
+        $display("ERROR writing %s/lanes.txt: %s", out_dir, write_error);
+      $fclose(log_file);
+    end
+    log_file = 0;
+  endtask
 
 endmodule
