@@ -1,8 +1,10 @@
 """Closed-loop system case and its figure: python -m slk_model.gain.system case|measure <folder>."""
 
 import argparse
+import bisect
 import io
 import os
+import re
 import sys
 from contextlib import redirect_stdout
 
@@ -20,6 +22,8 @@ from .measure import Figures, Recorder
 from .model import GainModel
 
 LENGTH = 200000
+CALIBRATION_LENGTH = 100000
+ONSET_LAG = (-2, 4)
 START = 3000
 SPACING = (60, 100)
 READY_PERCENT = 75
@@ -48,25 +52,57 @@ def discriminator_config():
     return config
 
 
-def calibrate(config, seed):
-    """TOTAL of a pulse at the line amplitude, from the discriminator's model on clean pulses."""
-    length = 24000
-    lane = pulses.Lane(length, rng=np.random.default_rng([seed, 123]))
-    arrival = float(START)
-    while arrival < length - 600:
-        lane.add_pulse(arrival, LINE_AMPLITUDE, pulses.GAMMA)
-        arrival += 117.3
-    data, valid, over = lane.quantize()
-    inputs = channel_model.ChannelInputs(length)
+def quarter_steps(analog):
+    """Pulse samples in quarter steps, as pulse.hex holds them."""
+    return np.clip(np.rint(analog * PULSE_STEPS), 0, 0xFFFF).astype(np.int64)
+
+
+def drive(base, steps, gain=1.0):
+    """Samples as the lanes drive them: the pulse scaled by the gain on the baseline word, rounded half up."""
+    return np.floor(base + steps / PULSE_STEPS * gain + 0.5).astype(np.int64)
+
+
+def calibrate(config, seed, spectrum):
+    """TOTAL of the line at the nominal amplitude, from the discriminator's model on a lane like the case's.
+
+    The baseline estimate takes in the slow light of earlier pulses, so TOTAL per unit of
+    amplitude falls as the rate and the earlier amplitudes rise. The lane therefore carries the
+    case's spacing and spectrum at the nominal gain, and PEAK is the median of TOTAL over light
+    among the clean line pulses.
+    """
+    rng = np.random.default_rng([seed, 123])
+    lane = pulses.Lane(CALIBRATION_LENGTH, noise=0.0, rng=rng)
+    lights = []
+    arrival = START + rng.uniform(0, SPACING[1])
+    while arrival < CALIBRATION_LENGTH - 3000:
+        light = spectrum.draw(rng)
+        lane.add_pulse(arrival, LINE_AMPLITUDE * light, pulses.GAMMA)
+        lights.append((arrival, light))
+        arrival += rng.uniform(*SPACING)
+    base = pulses.Lane(CALIBRATION_LENGTH, rng=np.random.default_rng([seed, 124]))
+    words, valid, over = base.quantize()
+    data = drive(words, quarter_steps(lane.analog))
+    inputs = channel_model.ChannelInputs(CALIBRATION_LENGTH)
     inputs.shadow = [(0, config)]
     inputs.apply_requests = [0]
-    inputs.enable = [t >= 4 for t in range(length)]
-    inputs.run = [True] * length
+    inputs.enable = [t >= 4 for t in range(CALIBRATION_LENGTH)]
+    inputs.run = [True] * CALIBRATION_LENGTH
     model = channel_model.ChannelModel(0, [int(value) for value in data], list(valid), list(over), inputs).run()
-    totals = [event["total"] for event in channel_model.build_events(model) if event["flags"] == 0]
-    if len(totals) < 50:
-        raise ValueError(f"calibration found {len(totals)} clean events")
-    return int(round(float(np.median(totals)))), len(totals)
+
+    # Pair each clean event with the pulse that armed it, whose light starts near the onset
+    arrivals = [item[0] for item in lights]
+    ratios = []
+    for event in channel_model.build_events(model):
+        onset = event["trigger"]["onset"]
+        index = bisect.bisect_right(arrivals, onset - ONSET_LAG[0]) - 1
+        if event["flags"] or index < 0 or not ONSET_LAG[0] <= onset - arrivals[index] <= ONSET_LAG[1]:
+            continue
+        light = lights[index][1]
+        if abs(light - 1.0) <= gen.HALF_WIDTH_SIGMAS * gen.SIGMA:
+            ratios.append(event["total"] / light)
+    if len(ratios) < 200:
+        raise ValueError(f"calibration found {len(ratios)} clean line events")
+    return int(round(float(np.median(ratios)))), len(ratios)
 
 
 class SystemCase:
@@ -84,8 +120,9 @@ class SystemCase:
     def build(self):
         channels = range(spec.CHANNELS)
         config = discriminator_config()
-        peak, clean = calibrate(config, self.seed)
-        log(f"calibration: TOTAL {peak} for amplitude {LINE_AMPLITUDE} over {clean} clean pulses")
+        spectrum = gen.Spectrum(*SPECTRUM)
+        peak, clean = calibrate(config, self.seed, spectrum)
+        log(f"calibration: TOTAL {peak} for the line at amplitude {LINE_AMPLITUDE} over {clean} clean line pulses")
 
         # Configure short gates on every channel and keep the readout ready most of the time
         self.top.cmds.at(4)
@@ -94,7 +131,6 @@ class SystemCase:
         self.top.cmds.ready(READY_PERCENT)
 
         # Draw the reference spectrum with each channel's line 10 % off
-        spectrum = gen.Spectrum(*SPECTRUM)
         count = 0
         for channel in channels:
             arrival = START + self.rng.uniform(0, SPACING[1])
@@ -152,7 +188,7 @@ class SystemCase:
         data, valid, over = self.top.stim.lanes_words()
         top_files.write_stim(os.path.join(folder, "stim.hex"), data, valid, over)
         analog = np.array([lane.analog for lane in self.pulses.lanes])
-        steps = np.clip(np.rint(analog * PULSE_STEPS), 0, 0xFFFF).astype(np.int64)
+        steps = quarter_steps(analog)
         with open(os.path.join(folder, "pulse.hex"), "w") as handle:
             for column in steps.T:
                 handle.write(" ".join(f"{int(word):04x}" for word in column))
@@ -199,9 +235,35 @@ def measure(folder):
           f"{totals['UPDATES']} updates, {totals['SETTLE_SKIPS']} settle skips", flush=True)
     worst = max(abs(error) for error in errors)
     least = min(len(model.ends[channel]) for channel in range(spec.CHANNELS))
+    lock = gen.Spectrum(*SPECTRUM).lock() - 1.0
+    print(f"measure: average final position {100 * float(np.mean(errors)):+.2f} %, spread "
+          f"{100 * float(np.std(errors)):.2f} % rms, lock point of the spectrum {100 * lock:+.2f} %", flush=True)
     figures.target("system_final_peak", f"worst {100 * worst:.2f} % over {spec.CHANNELS} channels, "
                    f"{least} batches or more each", "within 2 % from 10 % off", worst <= FINAL_ERROR)
+    discriminator_match(folder, figures)
     return figures
+
+
+def discriminator_match(folder, figures):
+    """Records of slk_top against the discriminator's model, from the log of the system check."""
+    path = os.path.join(folder, "slk_model.gain.system_check.log")
+    if not os.path.exists(path):
+        figures.missing("discriminator_match", "the discriminator's check log is missing")
+        return
+    with open(path) as handle:
+        text = handle.read()
+    compared = re.search(r"(\d+) records compared field by field", text)
+    seen = re.search(r"(\d+) records from the testbench, (\d+) from the model", text)
+    dropped = re.search(r"(\d+) records missing under the stall", text)
+    verdict = re.search(r"^(PASS|FAIL) system check.*?(?:: (\d+) mismatches)?$", text, re.MULTILINE)
+    if not (compared and seen and dropped and verdict):
+        figures.missing("discriminator_match", "the discriminator's check log is incomplete")
+        return
+    passed = verdict.group(1) == "PASS"
+    outcome = "0 mismatches" if passed else f"{verdict.group(2) or 'unknown'} mismatches"
+    figures.target("discriminator_match", f"{outcome}, {compared.group(1)} of {seen.group(2)} model records "
+                   f"compared field by field, {dropped.group(1)} dropped under the readout's stalls and checked",
+                   "0", passed)
 
 
 def main(argv=None):
