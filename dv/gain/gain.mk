@@ -37,7 +37,8 @@ GAIN_DIRECTED := \
 	refused_writes_in_update:20000 \
 	uncapped_steps:400000 \
 	run_guard_release:20000 \
-	readout_stall_spacing:60000
+	readout_stall_spacing:60000 \
+	reset_mid_access:20000
 
 # Cases that close the engine's coverage
 include $(wildcard dv/gain/gain_cover.mk)

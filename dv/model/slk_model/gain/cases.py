@@ -162,6 +162,12 @@ class Case:
         self.cmds.reset(clocks)
         self.beats.append([])
 
+    def reset_in_access(self, offset, clocks):
+        """A reset from clock offset of the access placed last, which the engine abandons."""
+        access = self.cmds.reset_in_access(offset, clocks)
+        self.beats.append([])
+        return access
+
     def mark(self, name, value):
         self.meta["marks"][name] = value
 
@@ -1484,6 +1490,73 @@ def reset_mid_traffic(seed=1):
     test.at(clocks[500] + 1)
     test.reset(3)
     clocks = run(400)
+    test.finish()
+    return test
+
+
+@case
+def reset_mid_access(seed=1):
+    test = Case("reset_mid_access", seed)
+    test.meta["checks"] = ["a reset in the setup clock and in each access clock of a write and of a read, the "
+                           "transfer abandoned with no response", "registers at their reset values after it, with "
+                           "nothing of the abandoned write applied", "an access in clock 0 and normal operation "
+                           "after every reset", "resets of 16, 1, 3 and 2 clocks, each 2 to 5 clocks after an "
+                           "acting batch end, with its update in the loop"]
+    peak, half_width = 21000, 900
+    channel = 5
+
+    # Writes the engine takes while running, writes it refuses then, and reads
+    taken = ((spec.CTRL, spec.CTRL_ENABLE | spec.IRQ_LIMIT | spec.IRQ_LOST), (spec.TRACK, ALL_CHANNELS))
+    refused = ((spec.LOOP_GAIN, 0x03), (address(channel, spec.CODE), 0x1234))
+    reads = (spec.COUNTER_OFFSET["RECORDS"], address(channel, spec.CODE), address(channel, spec.STATE), spec.ID)
+    aborted = []
+    ends = []
+
+    def operate():
+        # Settings, a batch that acts, and the update in flight; SETTLE first, because the code write settles
+        test.globals(settle=30)
+        test.channel(channel, peak=peak, half_width=half_width, code=0x7000)
+        start(test, track=1 << channel, masks=spec.IRQ_LIMIT, batch_log2=4, loop_gain=100, loop_shift=0,
+              settle=30)
+        clocks = test.batch(channel, peak, half_width, 3, 13, start=test.clock + 4, busy=0.7, longest=4)
+        test.records([(channel, peak + 1), (channel, peak - 1)], start=clocks[-1] + 2, busy=1.0)
+        return clocks[-1]
+
+    def check_after(where):
+        # Clock 0: the register the abandoned access named, then the rest of the state
+        test.read(where)
+        test.read(spec.CTRL)
+        test.read(spec.TRACK)
+        test.read(spec.LOOP_GAIN)
+        test.read_channel(channel, ("CODE", "STATE", "COUNT"))
+        test.read(spec.COUNTER_OFFSET["RECORDS"] + 4)
+
+    # Writes and reads cut off in each of their four clocks
+    plans = [(True, offset, taken[offset % 2]) for offset in range(spec.REGISTER_CLOCKS)]
+    plans += [(True, offset, refused[offset % 2]) for offset in range(spec.REGISTER_CLOCKS)]
+    plans += [(False, offset, (reads[offset], 0)) for offset in range(spec.REGISTER_CLOCKS)]
+    lengths = (RESET_CLOCKS, 1, 3, 2)
+    for number, (write, offset, (where, value)) in enumerate(plans):
+        length = lengths[number % len(lengths)]
+        end = operate()
+        test.at(max(test.clock, end + 2))
+        access = test.write(where, value) if write else test.read(where)
+        test.reset_in_access(offset, length)
+        aborted.append(("W" if write else "R", where, offset, length, access.setup, access.setup + offset - end))
+        ends.append(end)
+        check_after(where)
+    ends.append(operate())
+    test.at(ends[-1] + 40)
+    test.read_channel(channel, ("CODE", "STATE", "LAST"))
+
+    # Check that each segment's batch acted: its update is in flight when the reset falls, except the last
+    test.plan()
+    for model, end in zip(test.models[:-1], ends[:-1]):
+        if model.channel_state(channel)["batches"] != 1 or model.channel_state(channel)["settle_start"] != end:
+            raise ValueError(f"reset_mid_access: the batch of the segment ending near {end} did not act")
+    if ends[-1] + spec.L_UPDATE not in strobe_clocks(test.models[-1], channel):
+        raise ValueError("reset_mid_access: the last batch moved no code")
+    test.mark("aborted", aborted)
     test.finish()
     return test
 
