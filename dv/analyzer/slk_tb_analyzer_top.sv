@@ -29,34 +29,10 @@ module slk_tb_analyzer_top;
   logic                    pslverr;
   logic                    irq;
 
-  // Sequencer requests
+  // Results of the bench
   logic            [ 63:0] clock_index;
   logic            [ 63:0] clock_total;
-  logic                    apb_start;
-  logic                    apb_write;
-  logic                    apb_expect_error;
-  logic                    apb_check_status;
-  logic                    apb_check_data;
-  logic            [ 15:0] apb_addr;
-  logic            [ 31:0] apb_wdata;
-  logic            [  3:0] apb_strb;
-  logic            [ 31:0] apb_expected;
-  logic            [ 31:0] apb_mask;
-  logic            [ 31:0] apb_line;
-  logic                    sync_start;
-  logic            [  7:0] ready_percent;
-  logic                    ended;
-
-  // Results of the models
-  logic                    source_idle;
-  logic                    apb_idle;
-  int                      sequencer_errors;
-  int                      source_errors;
-  int                      beat_file_errors;
-  int                      apb_errors;
-  int                      beat_errors;
-  int                      irq_errors;
-  int                      offered_beats;
+  logic                    finished;
   int                      logged_beats;
   int                      irq_changes;
   int                      read_count;
@@ -93,50 +69,21 @@ module slk_tb_analyzer_top;
       .irq(irq)
   );
 
-  slk_tb_sequencer #(
-      .LONG_ACCESS_LOW(32'(WINDOW_LOW)),
-      .LONG_ACCESS_HIGH(32'(WINDOW_HIGH)),
-      .LONG_ACCESS_CLOCKS(WINDOW_ACCESS_CLOCKS)
-  ) u_sequencer (
+  // The analyzer's cases never reset during an access, so one that does is an error
+  slk_tb_companion_bench #(
+      .LOG_NAME("analyzer_apb.txt"),
+      .SEED_MASK(32'h3C1A_77E5),
+      .WINDOW_LOW(WINDOW_LOW),
+      .WINDOW_HIGH(WINDOW_HIGH),
+      .WINDOW_ACCESS_CLOCKS(WINDOW_ACCESS_CLOCKS),
+      .ABANDON_ALLOWED(1'b0)
+  ) u_bench (
       .clk(clk),
       .rst_n(rst_n),
-      .clock_index(clock_index),
-      .clock_total(clock_total),
-      .apb_start(apb_start),
-      .apb_write(apb_write),
-      .apb_expect_error(apb_expect_error),
-      .apb_check_status(apb_check_status),
-      .apb_check_data(apb_check_data),
-      .apb_addr(apb_addr),
-      .apb_wdata(apb_wdata),
-      .apb_strb(apb_strb),
-      .apb_expected(apb_expected),
-      .apb_mask(apb_mask),
-      .apb_line(apb_line),
-      .sync_start(sync_start),
-      .ready_percent(ready_percent),
-      .ended(ended),
-      .error_count(sequencer_errors)
-  );
-
-  slk_tb_analyzer_apb_master #(
-      .WINDOW_LOW (WINDOW_LOW),
-      .WINDOW_HIGH(WINDOW_HIGH)
-  ) u_apb_master (
-      .clk(clk),
-      .rst_n(rst_n),
-      .clock_index(clock_index),
-      .start(apb_start),
-      .request_write(apb_write),
-      .request_expect_error(apb_expect_error),
-      .request_check_status(apb_check_status),
-      .request_check_data(apb_check_data),
-      .request_addr(apb_addr),
-      .request_wdata(apb_wdata),
-      .request_strb(apb_strb),
-      .request_expected(apb_expected),
-      .request_mask(apb_mask),
-      .request_line(apb_line),
+      .tvalid(s_axis_tvalid),
+      .tready(s_axis_tready),
+      .tdata(s_axis_tdata),
+      .tlast(s_axis_tlast),
       .psel(psel),
       .penable(penable),
       .pwrite(pwrite),
@@ -147,64 +94,32 @@ module slk_tb_analyzer_top;
       .prdata(prdata),
       .pready(pready),
       .pslverr(pslverr),
-      .idle(apb_idle),
+      .irq(irq),
+      .clock_index(clock_index),
+      .clock_total(clock_total),
+      .finished(finished),
+      .logged_beats(logged_beats),
+      .irq_changes(irq_changes),
       .read_count(read_count),
       .write_count(write_count),
+      .error_responses(),
+      .abandoned_count(),
       .register_accesses(register_accesses),
       .window_accesses(window_accesses),
       .worst_register_waits(worst_register_waits),
-      .worst_window_waits(worst_window_waits),
-      .error_count(apb_errors)
-  );
-
-  slk_tb_axis_source u_axis_source (
-      .clk(clk),
-      .rst_n(rst_n),
-      .clock_index(clock_index),
-      .tvalid(s_axis_tvalid),
-      .tready(s_axis_tready),
-      .tdata(s_axis_tdata),
-      .tlast(s_axis_tlast),
-      .idle(source_idle),
-      .beat_count(offered_beats),
-      .file_errors(beat_file_errors),
-      .error_count(source_errors)
-  );
-
-  slk_tb_beat_logger u_beat_logger (
-      .clk(clk),
-      .rst_n(rst_n),
-      .clock_index(clock_index),
-      .tvalid(s_axis_tvalid),
-      .tready(s_axis_tready),
-      .tdata(s_axis_tdata),
-      .tlast(s_axis_tlast),
-      .beat_count(logged_beats),
-      .error_count(beat_errors)
-  );
-
-  slk_tb_irq_logger u_irq_logger (
-      .clk(clk),
-      .rst_n(rst_n),
-      .clock_index(clock_index),
-      .irq(irq),
-      .change_count(irq_changes),
-      .error_count(irq_errors)
+      .worst_window_waits(worst_window_waits)
   );
 
   function automatic int total_errors();
-    return sequencer_errors + beat_file_errors + source_errors + apb_errors + beat_errors +
-        irq_errors;
+    return u_bench.total_errors();
   endfunction
 
   // Close the logs and give the verdict
   task automatic finish_run(input string reason);
     int unreached;
     verdict_given = 1'b1;
-    u_apb_master.close_log();
-    u_beat_logger.close_log();
-    u_irq_logger.close_log();
-    unreached = reason.len() == 0 ? u_axis_source.unreached_beats() : 0;
+    u_bench.close_logs();
+    unreached = reason.len() == 0 ? u_bench.unreached_beats() : 0;
     $display("[tb] %0d clocks, %0d beats, %0d irq changes, %0d reads, %0d writes", clock_total,
              logged_beats, irq_changes, read_count, write_count);
     $display("[tb] wait states: %0d register accesses, worst %0d; %0d window accesses, worst %0d",
@@ -236,10 +151,10 @@ module slk_tb_analyzer_top;
     end
     if (clock_total >= max_clocks) finish_run("cycle limit reached");
     if (total_errors() >= ERROR_LIMIT) finish_run("error limit reached");
-    if (sequencer_errors + beat_file_errors != 0) finish_run("bad input files");
+    if (u_bench.input_errors() != 0) finish_run("bad input files");
 
     // Stop once every command has run and the source is empty
-    if (ended && source_idle && apb_idle && !stopping) begin
+    if (finished && !stopping) begin
       $display("[tb] t=%0d end of commands and beats", clock_index);
       stopping <= 1'b1;
     end

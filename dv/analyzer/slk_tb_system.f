@@ -3,7 +3,7 @@ dv/tb/slk_tb_adc_lanes.sv
 dv/tb/slk_tb_apb_master.sv
 dv/tb/slk_tb_axis_sink.sv
 dv/tb/slk_tb_sync_driver.sv
-dv/analyzer/slk_tb_analyzer_apb_master.sv
+dv/tb/slk_tb_companion_apb_master.sv
 dv/analyzer/slk_tb_beat_logger.sv
 dv/analyzer/slk_tb_irq_logger.sv
 dv/analyzer/slk_tb_system.sv

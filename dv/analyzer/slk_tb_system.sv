@@ -279,9 +279,12 @@ module slk_tb_system;
       .error_count(analyzer_sequencer_errors)
   );
 
-  slk_tb_analyzer_apb_master #(
-      .WINDOW_LOW (WINDOW_LOW),
-      .WINDOW_HIGH(WINDOW_HIGH)
+  slk_tb_companion_apb_master #(
+      .LOG_NAME("analyzer_apb.txt"),
+      .SEED_MASK(32'h3C1A_77E5),
+      .WINDOW_LOW(WINDOW_LOW),
+      .WINDOW_HIGH(WINDOW_HIGH),
+      .ABANDON_ALLOWED(1'b0)
   ) u_analyzer_apb_master (
       .clk(clk),
       .rst_n(analyzer_rst_n),
@@ -310,6 +313,8 @@ module slk_tb_system;
       .idle(analyzer_apb_idle),
       .read_count(analyzer_reads),
       .write_count(analyzer_writes),
+      .error_responses(),
+      .abandoned_count(),
       .register_accesses(register_accesses),
       .window_accesses(window_accesses),
       .worst_register_waits(worst_register_waits),

@@ -3,5 +3,6 @@ dv/tb/slk_tb_companion_apb_master.sv
 dv/analyzer/slk_tb_axis_source.sv
 dv/analyzer/slk_tb_beat_logger.sv
 dv/analyzer/slk_tb_irq_logger.sv
+dv/tb/slk_tb_companion_bench.sv
 dv/gain/slk_tb_gain_code_logger.sv
 dv/gain/slk_tb_gain_top.sv

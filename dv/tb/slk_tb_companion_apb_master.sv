@@ -1,13 +1,15 @@
 // APB master of the companion blocks' testbenches
 
+// LOG_NAME is untyped, because Icarus cannot pass a string parameter down through another one
 module slk_tb_companion_apb_master #(
-    parameter string LOG_NAME = "apb_log.txt",
+    parameter LOG_NAME = "apb_log.txt",
     parameter logic [31:0] SEED_MASK = 32'h0,
     parameter int unsigned REGISTER_WAITS = 2,
     parameter logic [15:0] WINDOW_LOW = 16'h0000,
     parameter logic [15:0] WINDOW_HIGH = 16'h0000,
     parameter int unsigned WINDOW_WAITS = 4,
-    parameter int unsigned TIMEOUT_WAITS = 64
+    parameter int unsigned TIMEOUT_WAITS = 64,
+    parameter bit ABANDON_ALLOWED = 1'b1
 ) (
     input  logic        clk,
     input  logic        rst_n,
@@ -67,6 +69,7 @@ module slk_tb_companion_apb_master #(
   int                 seed;
   int                 log_file;
   string              out_dir;
+  string              log_name;
   string              write_error;
   logic               started;
   logic               previous_rst_n;
@@ -134,9 +137,10 @@ module slk_tb_companion_apb_master #(
     seed = seed ^ SEED_MASK;
     next_prot = 3'($random(seed));
     if (!$value$plusargs("out=%s", out_dir) && !$value$plusargs("case=%s", out_dir)) out_dir = ".";
-    log_file = $fopen({out_dir, "/", LOG_NAME}, "w");
+    log_name = $sformatf("%0s", LOG_NAME);
+    log_file = $fopen({out_dir, "/", log_name}, "w");
     if (log_file == 0) begin
-      $display("ERROR cannot write %s/%s", out_dir, LOG_NAME);
+      $display("ERROR cannot write %s/%s", out_dir, log_name);
       error_count++;
     end
   end
@@ -179,6 +183,7 @@ module slk_tb_companion_apb_master #(
   task automatic abandon(input longint setup, input logic write, input logic [15:0] address,
                          input logic [31:0] data, input logic [3:0] strobe, input logic [31:0] line);
     abandoned_count <= abandoned_count + 1;
+    if (!ABANDON_ALLOWED) fail("transfer abandoned by reset");
     $display("[tb] t=%0d reset abandons the access of line %0d", clock_index, line);
     if (log_file != 0) begin
       $fdisplay(log_file, "%0d %0d %s 0x%04h 0x%08h 0x%1h abandoned", setup, clock_index,
@@ -252,7 +257,7 @@ module slk_tb_companion_apb_master #(
     if (log_file != 0) begin
       $fflush(log_file);
       if ($ferror(log_file, write_error) != 0)
-        $display("ERROR writing %s/%s: %s", out_dir, LOG_NAME, write_error);
+        $display("ERROR writing %s/%s: %s", out_dir, log_name, write_error);
       $fclose(log_file);
     end
     log_file = 0;
