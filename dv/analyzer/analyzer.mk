@@ -27,7 +27,9 @@ ANALYZER_DIRECTED := \
 	m5_after_loss:1,2:team,verilator:20000 \
 	history_full:1,2:team,verilator:250000 \
 	long_stretch:1,2:team,verilator:80000 \
-	release_after_loss:1,2:team,verilator:60000
+	release_after_loss:1,2:team,verilator:60000 \
+	drain_long_walk:1,2:team,verilator:20000 \
+	gate_reads_backlog:1,2:team,verilator:20000
 
 # Directed cases on a build with narrow histogram bins: case, seeds, simulators,
 # cycle limit, bin width. The coverage build and the netlist keep 32-bit bins, so

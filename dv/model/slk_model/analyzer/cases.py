@@ -897,6 +897,65 @@ def release_after_loss(seed=1):
 
 
 @case
+def drain_long_walk(seed=1):
+    test = Case("drain_long_walk", seed)
+    test.meta["checks"] = ["PRESET ends while the leave taps of the last counted trigger cross the history",
+                           "DONE waits for that trigger although the input and the histograms are idle"]
+    preset = 400
+    test.configure(preset_lo=preset, predelay=1, gate=4095, long_delay=0, rossi_shift=0)
+    test.clear()
+    test.ctrl(True, spec.CTRL_IRQ_DONE)
+    start = test.command(spec.START)
+    end = start.ready + preset
+
+    # Send an uncounted burst within one look-back of the anchor, 9 samples apart so that no
+    # Rossi pair forms, then one counted trigger whose leave taps must cross the whole burst
+    time = 13_000_000 * UNITS
+    burst = 170
+    events = [gen.Event(time, 0)]
+    events += [gen.Event(time + (10 + 9 * index) * UNITS, index % 16) for index in range(burst)]
+    events.append(gen.Event(time + 10_000 * UNITS, 7))
+    clock = test.send(events, start.ready + 20, spacing=2)
+    if not clock + 20 < end < clock + 60:
+        raise ValueError("the preset must end just after the last record")
+    test.at(clock + 100)
+    test.read(spec.STATUS)
+    test.finish()
+    return test
+
+
+@case
+def gate_reads_backlog(seed=1):
+    test = Case("gate_reads_backlog", seed)
+    test.meta["checks"] = ["A window reads while a trigger waits for the capture of the one before",
+                           "enter taps move in the clock after a capture"]
+    test.start_cycle(predelay=1, gate=16, long_delay=0, rossi_shift=0)
+
+    # Clusters of 8 events 2 samples apart, 100 samples from one cluster to the next. The leave
+    # taps cross a whole cluster at the first trigger of the next, so the trigger reader has
+    # the second trigger ready at that capture, and its enter taps step in the clock after.
+    time = 19_000_000 * UNITS
+    events = [gen.Event(time, 0)]
+    for cluster in range(60):
+        first = time + 100 * (cluster + 1) * UNITS
+        events += [gen.Event(first + 2 * index * UNITS, (cluster + index) % 16) for index in range(8)]
+    begin = test.clock + 10
+    clock = test.send(events, begin)
+
+    # Read A bins six and seven clocks apart in turn, so that the reads meet every phase of
+    # the engine's steps
+    test.at(begin + 20)
+    index = 0
+    while test.clock < clock + 20:
+        test.read(spec.HIST_A + 4 * (index % spec.MULT_BINS))
+        test.wait(index % 2)
+        index += 1
+    test.command(spec.STOP)
+    test.finish()
+    return test
+
+
+@case
 def saturation(seed=1, bin_width=None):
     if bin_width is None or not 2 <= bin_width < spec.BIN_WIDTH:
         raise ValueError(f"saturation: needs a build with narrow bins, --bin-width 2 to {spec.BIN_WIDTH - 1}")
