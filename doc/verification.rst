@@ -1826,6 +1826,31 @@ register, every counter and every channel's registers.
    * - ``gain_run_saturation``
      - two channels through more than 255 acting batches of one sign with the
        run guard off, then with ``RUN_LIMIT`` at 255
+   * - ``gain_refused_writes_in_update``
+     - refused ``LOOP_GAIN``, ``POLARITY``, ``CODE``, ``CODE_MIN`` and
+       ``CODE_MAX`` writes of a tracked channel, each kind with its
+       ``pready`` in every clock from *t*\ :sub:`b` + 4 to *t*\ :sub:`b` +
+       ``L_UPDATE`` of an acting batch end under traffic on all channels, so
+       each one meets the update in the loop
+   * - ``gain_uncapped_steps``
+     - steps that ``MAX_STEP`` never caps, for twelve ``LOOP_GAIN`` and
+       ``LOOP_SHIFT`` pairs and both polarities, with imbalances of either
+       sign from 2 to 32,766 and codes away from the limits, and
+       ``MAX_STEP`` equal to the largest step once
+   * - ``gain_run_guard_release``
+     - an acting batch right after a held channel is released by a
+       ``TRACK`` clear and set and by ``ENABLE``, another a few batches
+       later, the guard firing again after ``RUN_LIMIT`` batches, a half
+       batch discarded at the release and a held channel left beside a
+       released one
+   * - ``gain_readout_stall_spacing``
+     - queued records of one channel two and four clocks apart after a
+       stall, across an acting batch end and the end of its settle, for the
+       reset ``SETTLE`` and for ``SETTLE`` of 3 to 13
+   * - ``gain_reset_mid_access``
+     - resets of 16, 1, 3 and 2 clocks falling in the setup clock and in
+       each access clock of writes (taken and refused) and reads, each with
+       an update in the loop, then reads from clock 0 and an acting batch
 
 Gain loop unit testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~
