@@ -1,7 +1,12 @@
 // AXI4-Stream beat source replaying beats.txt
 
+// Depth of the beat store, raised on the command line for long closed-loop streams
+`ifndef SLK_TB_AXIS_BEATS
+`define SLK_TB_AXIS_BEATS (1 << 20)
+`endif
+
 module slk_tb_axis_source #(
-    parameter int unsigned MAX_BEATS = 1 << 20,
+    parameter int unsigned MAX_BEATS = `SLK_TB_AXIS_BEATS,
     parameter int unsigned MAX_SEGMENTS = 1024
 ) (
     input  logic         clk,
