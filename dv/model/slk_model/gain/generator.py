@@ -3,6 +3,7 @@
 import argparse
 import math
 import os
+import random
 import sys
 from collections import deque
 
@@ -163,6 +164,7 @@ class ClosedLoop:
         self.name = name
         self.seed = seed
         self.rng = np.random.default_rng(seed)
+        self.bits = random.Random(seed)
         self.settings = dict(settings)
         self.plans = plans
         self.spectrum = spectrum
@@ -325,8 +327,9 @@ class ClosedLoop:
         self.kinds["spectrum"] += 1
         return 0, 0, energy
 
+    # Draw the unused record bits from their own stream, which is several times faster than the NumPy one
     def filler(self):
-        return int(self.rng.integers(0, 1 << 62)) | int(self.rng.integers(0, 1 << 62)) << 62
+        return self.bits.getrandbits(124)
 
     def add(self, sample, channel, arrival=None, windowed=False):
         plan = self.plans[channel]
@@ -424,6 +427,7 @@ def main(argv=None):
     if args.name not in cases or not args.folder:
         print(f"generator: unknown case '{args.name}' or no folder", file=sys.stderr)
         return 2
+    log(f"case {args.name}, seed {args.seed}")
     test = cases[args.name](args.seed)
     return test.save(args.folder)
 

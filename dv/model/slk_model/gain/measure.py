@@ -1,7 +1,8 @@
-"""Gain engine figures from a run: python -m slk_model.gain.measure <case> <run folder>."""
+"""Gain engine figures: python -m slk_model.gain.measure <case> <run folder>... or <case> --worst <kept file>..."""
 
 import argparse
 import io
+import json
 import math
 import os
 import sys
@@ -30,7 +31,6 @@ CAPTURE_BATCHES = 36
 GUARD_BATCHES = 4
 INSIDE_MARGIN = 0.008
 DRIFT_BATCHES = 100
-DRIFT_AFTER = 30
 
 
 def log(text):
@@ -84,16 +84,21 @@ def lost_case(seed=1):
     return streamed(test, start, stop, 5000)
 
 
+# Drifting channels: detector drift and the batch after which it starts
+DRIFTS = {0: (0.05, 30), 5: (-0.05, 34), 10: (0.05, 38), 15: (-0.05, 42)}
+DRIFT_INTERVAL = 10.0
+
+
 def drift_case(seed=1):
-    """Capture from +10 %, then 5 % of detector drift over 100 batches."""
+    """Captures from +10 % on four channels, then 5 % of detector drift over 100 batches, up or down."""
     spectrum = gen.Spectrum(0.82, 1.12)
-    batches = DRIFT_AFTER + DRIFT_BATCHES + 2
-    plans = {0: gen.Plan(offset=0.10, interval=2.5, drift=0.05, drift_batches=DRIFT_BATCHES, drift_after=DRIFT_AFTER,
-                         batch_limit=batches)}
+    plans = {channel: gen.Plan(offset=0.10, interval=DRIFT_INTERVAL, drift=drift, drift_batches=DRIFT_BATCHES,
+                               drift_after=after, batch_limit=after + DRIFT_BATCHES + 2)
+             for channel, (drift, after) in DRIFTS.items()}
     test = gen.ClosedLoop("drift", seed, LOOP, plans, spectrum)
     start = test.setup()
-    stop = start + int(1.3 * expected_clocks(spectrum, plans[0], batches))
-    test.meta["checks"] = ["capture, then 5 % of detector drift over 100 batches"]
+    stop = start + int(1.12 * max(expected_clocks(spectrum, plan, plan.batch_limit) for plan in plans.values()))
+    test.meta["checks"] = ["captures, then 5 % of detector drift up or down over 100 batches on four channels"]
     return streamed(test, start, stop, 20000)
 
 
@@ -223,20 +228,59 @@ CASES = {"rate": rate_case, "conservation": conservation_case, "host": host_case
 
 # Figures
 class Figures:
+    """Figures printed as they are found, those of the seeded cases kept for the worst over the seeds."""
+
     def __init__(self):
         self.missed = 0
         self.passed = 0
+        self.run = ""
+        self.kept = {}
 
-    def target(self, name, value, target, passed):
+    def show(self, name, value, target, passed, run=None):
         if passed:
             self.passed += 1
         else:
             self.missed += 1
-        print(f"measure: {name} {value} (target {target}) {'PASS' if passed else 'MISS'}", flush=True)
+        run = self.run if run is None else run
+        prefix = f"{run} " if run else ""
+        print(f"measure: {prefix}{name} {value} (target {target}) {'PASS' if passed else 'MISS'}", flush=True)
+
+    def target(self, name, value, target, passed, score=None, short=None):
+        """Print one figure, and keep it with its score (larger is worse) and a short value for the worst."""
+        self.show(name, value, target, passed)
+        if score is not None:
+            self.kept.setdefault(name, []).append([score, short or value, value, self.run, target, passed])
 
     def missing(self, name, why):
-        self.missed += 1
-        print(f"measure: {name} no value, {why} (target none missing) MISS", flush=True)
+        self.show(name, f"no value, {why}", "none missing", False)
+        self.kept.setdefault(name, []).append([None, "no value", f"no value, {why}", self.run, "none missing", False])
+
+    def save(self, path, seeds):
+        with open(path, "w", encoding="utf-8") as out:
+            json.dump({"seeds": seeds, "passed": self.passed, "missed": self.missed, "kept": self.kept}, out, indent=1)
+
+    def load(self, path):
+        """Take the kept figures of one seed's run and print them again."""
+        with open(path, encoding="utf-8") as source:
+            data = json.load(source)
+        for name, items in data["kept"].items():
+            for item in items:
+                self.show(name, item[2], item[4], item[5], run=item[3])
+                self.kept.setdefault(name, []).append(item)
+        if data["missed"]:
+            log(f"{path}: {data['missed']} figures missed in the run")
+            self.missed += 1
+        return data["seeds"]
+
+    def worst(self, seeds):
+        """Print every kept figure once more at its worst, with the value of each seed and channel."""
+        self.run = ""
+        for name, items in self.kept.items():
+            _score, short, _value, run, target, _passed = max(
+                items, key=lambda item: math.inf if item[0] is None else item[0])
+            values = "; ".join(f"{item[3]} {item[1]}" for item in items)
+            self.show(name, f"{short} at worst ({run}) of {len(items)} from {seeds} seeds: {values}", target,
+                      all(item[5] for item in items))
 
 
 class Recorder(GainModel):
@@ -278,7 +322,7 @@ class Run:
             raise ValueError("the model check could not run")
         self.model = self.models[-1]
         self.accesses = files.read_accesses(os.path.join(folder, files.APB_LOG))[-1]
-        self.beats = files.read_beats(os.path.join(folder, files.BEATS_LOG))[-1]
+        self.beats = None
         self.strobes = files.read_codes(os.path.join(folder, files.CODES_LOG))[-1]
         self.code_clocks = [[] for _ in range(spec.CHANNELS)]
         self.code_values = [[] for _ in range(spec.CHANNELS)]
@@ -327,6 +371,8 @@ class Run:
 
     def records(self):
         """Framed records of the beat log as (clock, first, second)."""
+        if self.beats is None:
+            self.beats = files.read_beats(os.path.join(self.folder, files.BEATS_LOG))[-1]
         found = []
         state = 0
         held = 0
@@ -346,7 +392,8 @@ class Run:
 
 
 def model_check(run, figures):
-    figures.target("model_match", f"{run.check_errors} mismatches", "0", run.check_errors == 0)
+    figures.target("model_match", f"{run.check_errors} mismatches", "0", run.check_errors == 0,
+                   score=run.check_errors)
     for line in run.check_lines:
         log(f"  {line}")
 
@@ -453,8 +500,14 @@ def capture_figure(run, figures, channel, label):
         + f", final {100 * errors[-1]:+.2f} % after {len(errors)} batches")
     passed = bool(outside) and len(errors) > batches and batches <= TARGETS["capture_batches"]
     figures.target(f"capture_{label}", f"within 1 % after {batches} batches, {len(errors)} run",
-                   f"at most {TARGETS['capture_batches']}", passed)
+                   f"at most {TARGETS['capture_batches']}", passed, score=batches, short=f"{batches} batches")
     return errors
+
+
+def no_peak_figure(run, figures, channel, name):
+    no_peak = run.model.no_peak_clocks[channel]
+    figures.target(name, f"{len(no_peak)} batches with NO_PEAK", "0", not no_peak, score=len(no_peak),
+                   short=f"{len(no_peak)} batches")
 
 
 def measure_loop(run, figures):
@@ -463,8 +516,7 @@ def measure_loop(run, figures):
         + ", ".join(f"{name} {value}" for name, value in run.meta["settings"].items()))
     for channel, label in ((0, "plus_10"), (1, "minus_10"), (2, f"inside_{100 * marks['inside']:+.1f}")):
         capture_figure(run, figures, channel, label.replace("+", "plus_").replace("__", "_"))
-        no_peak = run.model.no_peak_clocks[channel]
-        figures.target(f"no_peak_{channel}", f"{len(no_peak)} batches with NO_PEAK", "0", not no_peak)
+        no_peak_figure(run, figures, channel, f"no_peak_{channel}")
 
 
 def measure_lost(run, figures):
@@ -476,7 +528,7 @@ def measure_lost(run, figures):
     status = run.last_value(spec.STATUS)
     code = run.last_value(spec.channel_address(channel, spec.CODE))
     if guard is None or state is None or status is None or code is None:
-        figures.missing("lost_outside", "the guard never fired or the final words were not read")
+        figures.missing("lost_plus_20", "the guard never fired or the final words were not read")
         return
     code &= spec.CODE_MASK
     held = run.engine_code(channel, ends[guard][0] + spec.L_UPDATE + 1)
@@ -485,37 +537,48 @@ def measure_lost(run, figures):
         f"{100 * run.meta['marks']['capture_edge']:+.2f} %")
     flags = state & (spec.STATE_NO_PEAK | spec.STATE_GUARD) == spec.STATE_NO_PEAK | spec.STATE_GUARD
     at_limit = bool(state & spec.STATE_AT_LIMIT) or code in (run.meta["code_min"], run.meta["code_max"])
+    passed = flags and bool(status & spec.LOST) and code == held and not at_limit and len(ends) > guard + 1
     figures.target("lost_plus_20", f"NO_PEAK {int(bool(state & spec.STATE_NO_PEAK))}, GUARD "
                    f"{int(bool(state & spec.STATE_GUARD))}, LOST {int(bool(status & spec.LOST))}, code 0x{code:04x} "
                    f"held since batch {guard + 1} (0x{held:04x}), at a limit {int(at_limit)}",
-                   "NO_PEAK, LOST, code held off its limits",
-                   flags and bool(status & spec.LOST) and code == held and not at_limit and len(ends) > guard + 1)
+                   "NO_PEAK, LOST, code held off its limits", passed, score=0 if passed else 1,
+                   short=f"guard at batch {guard + 1} with the line at {100 * errors[guard]:+.1f} %, code 0x{code:04x} "
+                   + ("held" if passed else "not held or at a limit"))
 
 
 def measure_drift(run, figures):
-    channel = 0
+    seed = figures.run
+    for channel in sorted(int(item) for item, plan in run.meta["plans"].items() if plan["drift"]):
+        figures.run = f"{seed} channel {channel}".strip()
+        drift_channel(run, figures, channel)
+    figures.run = seed
+
+
+def drift_channel(run, figures, channel):
     plan = run.plan(channel)
     errors = capture_figure(run, figures, channel, "plus_10")
     ends = run.model.ends[channel]
     if plan.drift_start is None:
-        figures.missing("drift", "the drift never started")
+        for name in ("drift_peak", "drift_rms"):
+            figures.missing(name, "the drift never started")
         return
     first = next(index for index, item in enumerate(ends) if item[0] > plan.drift_start)
     window = errors[first:first + DRIFT_BATCHES]
     span = ends[min(first + DRIFT_BATCHES, len(ends)) - 1][0]
     drifted = plan.detector_gain(span) - 1.0
     if len(window) < DRIFT_BATCHES:
-        figures.missing("drift", f"only {len(window)} batches after the drift started")
+        for name in ("drift_peak", "drift_rms"):
+            figures.missing(name, f"only {len(window)} batches after the drift started")
         return
     worst = max(abs(error) for error in window)
     rms = math.sqrt(sum(error * error for error in window) / len(window))
-    no_peak = [clock for clock in run.model.no_peak_clocks[channel]]
-    log(f"channel 0: detector gain {100 * drifted:+.2f} % over batches {first + 1} to {first + DRIFT_BATCHES}, "
-        f"mean error {100 * float(np.mean(window)):+.3f} %")
+    log(f"channel {channel}: detector gain {100 * drifted:+.2f} % over batches {first + 1} to "
+        f"{first + DRIFT_BATCHES}, mean error {100 * float(np.mean(window)):+.3f} %")
     figures.target("drift_peak", f"worst {100 * worst:.2f} % over {len(window)} batches", "at most 1 %",
-                   worst <= TARGETS["drift_error"])
-    figures.target("drift_rms", f"{100 * rms:.3f} %", "at most 0.5 %", rms <= TARGETS["drift_rms"])
-    figures.target("drift_no_peak", f"{len(no_peak)} batches with NO_PEAK", "0", not no_peak)
+                   worst <= TARGETS["drift_error"], score=worst, short=f"{100 * worst:.2f} %")
+    figures.target("drift_rms", f"{100 * rms:.3f} %", "at most 0.5 %", rms <= TARGETS["drift_rms"], score=rms,
+                   short=f"{100 * rms:.3f} %")
+    no_peak_figure(run, figures, channel, "drift_no_peak")
 
 
 MEASURES = {
@@ -528,21 +591,58 @@ MEASURES = {
 }
 
 
+def measure_runs(case, folders, figures, keep):
+    seeds = []
+    for folder in folders:
+        try:
+            run = Run(folder)
+        except (OSError, ValueError, KeyError) as fault:
+            log(f"ERROR {fault} in {folder}")
+            return None
+        seed = run.meta.get("seed")
+        seeds.append(seed)
+        figures.run = f"seed {seed}" if keep or len(folders) > 1 else ""
+        log(f"case {case}, seed {seed}, run {folder}")
+        model_check(run, figures)
+        MEASURES[case](run, figures)
+    return seeds
+
+
+def kept_runs(paths, figures):
+    seeds = []
+    for path in paths:
+        try:
+            seeds += figures.load(path)
+        except (OSError, ValueError, KeyError, IndexError) as fault:
+            log(f"ERROR {fault} in {path}")
+            return None
+    return seeds
+
+
 def main(argv=None):
-    parser = argparse.ArgumentParser(description="Print the gain engine's figures from a run.")
+    parser = argparse.ArgumentParser(description="Print the gain engine's figures of runs, or the worst over "
+                                                 "the figures kept from the runs of several seeds.")
     parser.add_argument("case", choices=sorted(MEASURES))
-    parser.add_argument("folder")
+    parser.add_argument("paths", nargs="+", metavar="path", help="run folders, or kept figures with --worst")
+    parser.add_argument("--keep", metavar="FILE", help="write the figures of the seeded cases to FILE")
+    parser.add_argument("--worst", action="store_true", help="read kept figures, one file a seed")
     args = parser.parse_args(argv)
     figures = Figures()
-    try:
-        run = Run(args.folder)
-    except (OSError, ValueError, KeyError) as fault:
-        log(f"ERROR {fault}")
-        print("FAIL gain measurements: the run could not be read", flush=True)
+    if args.worst:
+        seeds = kept_runs(args.paths, figures)
+    else:
+        seeds = measure_runs(args.case, args.paths, figures, args.keep)
+    if seeds is None:
+        print("FAIL gain measurements: a run could not be read", flush=True)
         return 1
-    log(f"case {args.case}, run {args.folder}")
-    model_check(run, figures)
-    MEASURES[args.case](run, figures)
+    if args.keep:
+        figures.save(args.keep, seeds)
+    if len(set(seeds)) != len(seeds):
+        log(f"ERROR seeds {seeds} repeat")
+        figures.missed += 1
+    if len(args.paths) > 1:
+        log(f"worst over {len(seeds)} seeds")
+        figures.worst(len(seeds))
     if figures.missed or not figures.passed:
         print(f"FAIL gain measurements: {figures.missed} missed", flush=True)
         return 1
