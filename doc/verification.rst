@@ -149,7 +149,8 @@ both logs, which the checker uses to split them.
 
 A command starts at its clock or in the clock after the previous command has
 finished, whichever is later. After a ``RESET`` the next command may start in
-clock 0.
+clock 0. ``ABORT`` is the exception. It starts in its own clock whatever is
+under way, so a case can reset the block in a chosen phase of an APB access.
 
 .. list-table::
    :header-rows: 1
@@ -182,6 +183,13 @@ clock 0.
      - *c*
    * - ``RESET <n>``
      - ``rst_n`` low in *c* to *c* + *n* - 1
+     - last low clock
+   * - ``ABORT <n>``
+     - ``rst_n`` low in *c* to *c* + *n* - 1, where *c* is the command's own
+       clock even while an APB access is under way. It may share its clock
+       with the access before it, which puts the reset in that access's setup
+       clock. An earlier command that is still running in clock *c* is an
+       error.
      - last low clock
    * - ``END``
      - stop issuing, then run until the output has been idle for 2,000
@@ -1042,9 +1050,14 @@ starts a clock, and the same files for all three simulators.
    * - ``slk_tb_sequencer``
      - reads ``cmds.txt`` as for the block, owns ``rst_n`` and the clock
        count *t*, and gives an access to the histogram windows 6 clocks
-   * - ``slk_tb_analyzer_apb_master``
+   * - ``slk_tb_companion_bench``
+     - the sequencer, APB master, stream source and loggers that the
+       analyzer's and the engine's testbenches share, with the log name,
+       seed mask and histogram window as parameters
+   * - ``slk_tb_companion_apb_master``
      - APB transfers that wait for ``pready``, count the wait states, check
-       ``pslverr`` and write ``analyzer_apb.txt``
+       ``pslverr``, randomize ``pprot`` and write ``analyzer_apb.txt``. The
+       analyzer's testbench allows no transfer abandoned by a reset
    * - ``slk_tb_axis_source``
      - replays ``beats.txt`` on the AXI4-Stream input
    * - ``slk_tb_beat_logger``, ``slk_tb_irq_logger``
@@ -1605,10 +1618,11 @@ the case files and ``result`` in
 Testbench modules
 ~~~~~~~~~~~~~~~~~
 
-The engine's testbench reuses the block's sequencer, the APB monitor and the
-analyzer's stream source, loggers and stream monitor. It has its own APB
-master, because the log of accesses has its own name, and a logger for the
-gain codes. The same files run on all three simulators.
+The engine's testbench shares ``slk_tb_companion_bench`` with the analyzer's.
+It holds the block's sequencer, the APB master of both companion blocks, and
+the analyzer's stream source and loggers. The engine's own parts are the log
+name ``gain_apb.txt``, a register map without a slow window, and a logger for
+the gain codes. The same files run on all three simulators.
 
 .. list-table::
    :header-rows: 1
@@ -1620,9 +1634,15 @@ gain codes. The same files run on all three simulators.
    * - ``slk_tb_sequencer``
      - reads ``cmds.txt``, owns ``rst_n`` and the clock count *t*, and gives
        every access 4 clocks
-   * - ``slk_tb_gain_apb_master``
+   * - ``slk_tb_companion_bench``
+     - the sequencer, APB master, stream source and loggers, shared with the
+       analyzer's testbench
+   * - ``slk_tb_companion_apb_master``
      - APB transfers that wait for ``pready``, check exactly 2 wait states
-       and ``pslverr``, randomize ``pprot`` and write ``gain_apb.txt``
+       and ``pslverr``, randomize ``pprot`` and write ``gain_apb.txt``. When
+       reset falls in a transfer's setup or access phase, ``psel`` and
+       ``penable`` fall with ``rst_n`` and the transfer is logged as
+       abandoned
    * - ``slk_tb_axis_source``
      - replays ``beats.txt`` on the AXI4-Stream input
    * - ``slk_tb_beat_logger``, ``slk_tb_irq_logger``
@@ -1664,7 +1684,9 @@ reset starts.
    * - ``gain_apb.txt``
      - testbench
      - ``<setup t> <ready t> <W|R> 0x<addr> 0x<data> 0x<strb> <pslverr>`` per
-       completed access
+       completed access, and ``<setup t> <reset t> <W|R> 0x<addr> 0x<data>
+       0x<strb> abandoned`` for an access that a reset cut off, with the
+       clock in which ``rst_n`` fell and a read's data as 0
    * - ``beats_log.txt``
      - testbench
      - ``<t> <tlast> <tdata>`` per transferred beat
@@ -1852,6 +1874,31 @@ register, every counter and every channel's registers.
        each access clock of writes (taken and refused) and reads, each with
        an update in the loop, then reads from clock 0 and an acting batch
 
+Reset during an APB access
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The specification abandons an APB transfer that is under way when reset is
+asserted. A case places such a reset with ``CommandWriter.reset_in_access``
+in ``slk_model.gain.files``, called right after the access it interrupts,
+with the clock of the access in which ``rst_n`` falls (0 for the setup clock,
+up to 3 for the clock that would have had ``pready``) and the length of the
+reset. It writes an ``ABORT`` command, marks the access as abandoned, and
+starts a new reset segment at clock 0. In the testbench, ``psel`` and
+``penable`` fall in the clock in which ``rst_n`` falls, the master logs only
+the abandoned line, and the sequencer goes on in clock 0 after the reset.
+The checker expects the abandoned line, the model gives the access no
+effect, and the next segment must start from the reset values.
+
+The analyzer's and the engine's testbenches use one APB master,
+``slk_tb_companion_apb_master``. Its parameters are the log name, the seed
+mask that keeps each testbench's ``pprot`` sequence, the wait states of
+registers and of an optional slow window, and whether an abandoned transfer
+is allowed. The analyzer's testbench gives the histogram window (0x1000 to
+0x1FFF, 4 wait states) and forbids abandoned transfers. Moving both
+testbenches to the shared master left the logs of every analyzer and engine
+directed case unchanged on Verilator with seeds 1 and 2, and those of a
+sample of cases on the team simulator and on Icarus.
+
 Gain loop unit testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1932,7 +1979,11 @@ and runs the model on each reset segment with what the engine received.
 It compares the wait states, ``pslverr`` and data of every access, the mask
 and codes of every strobe clock and every ``irq`` change before the
 segment's ``RESET`` or ``END`` clock, and checks that every access of
-``cmds.txt`` was made. At the end of each segment it checks the two rules of
+``cmds.txt`` was made. A segment that ends in an ``ABORT`` must show the
+access whose setup to ``pready`` clocks hold the ``ABORT`` clock as
+abandoned in exactly that clock, and every other access as completed. The
+model leaves an abandoned access out, because the specification gives it no
+effect, and compares nothing of the segment from the reset clock on. At the end of each segment it checks the two rules of
 the specification's section Counters on the model's totals. It also checks
 them on the last counter reads when all the counters were read, low word
 first, after the last record and write. A check that a case does not need
