@@ -32,7 +32,8 @@ TOP_DIRECTED := \
 	dc_step:1:team:80000 \
 	apply_busy:1:team:40000 \
 	short_gate_marks:1:team:40000 \
-	disabled_channel:1,2:team,verilator:200000
+	disabled_channel:1,2:team,verilator:200000 \
+	switch_off_sweep:1,2:team,verilator:20000
 
 # Measurement cases in make measure, on the team simulator. The stall case of
 # make test is measured as well.

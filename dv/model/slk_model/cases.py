@@ -1300,6 +1300,37 @@ def case_disabled_channel(seed):
     return case
 
 
+def case_switch_off_sweep(seed):
+    length = 9000
+    case = Case("switch_off_sweep", length, seed)
+    cmds = case.cmds
+    channels = range(spec.NUM_CHANNELS)
+    rng = np.random.default_rng(seed)
+    masks = []
+
+    def set_enable(clock, value):
+        cmds.at(clock - 4).write(spec.REG_ENABLE, value)
+        if cmds.clock != clock:
+            raise ValueError(f"ENABLE 0x{value:x} takes effect in clock {cmds.clock}, not {clock}")
+        masks.append((clock, value))
+
+    set_enable(48, ALL_CHANNELS)
+    case.load_thresholds(channels)
+    case.swap()
+    cmds.write(spec.REG_CONTROL, 1)
+
+    # Switch each channel off for 4 clocks, from 3 samples before its pulse to 12 after, so
+    # that one of them goes off between its trigger decision's sample and the decision
+    for ch in channels:
+        arrival = 3000 + 300 * ch + rng.uniform(0.1, 0.9)
+        case.stim.pulse(ch, arrival, log_uniform(rng, 1000, 6000), gen.NEUTRON if ch % 2 else gen.GAMMA)
+        off = int(arrival) + ch - 3
+        set_enable(off, ALL_CHANNELS & ~(1 << ch))
+        set_enable(off + 4, ALL_CHANNELS)
+    case.finish(channels, length - 1500)
+    case.meta["enable_changes"] = masks
+    return case
+
 CASES = {
     "basic": case_basic, "rate": case_rate, "stall": case_stall,
     "pileup_pairs": case_pileup_pairs, "pileup_single": case_pileup_single,
@@ -1315,6 +1346,7 @@ CASES = {
     "slow_tail_rate": case_slow_tail_rate, "dc_step": case_dc_step, "apply_busy": case_apply_busy,
     "snapshot_clear": case_snapshot_clear, "short_gate_marks": case_short_gate_marks,
     "registers": case_registers, "disabled_channel": case_disabled_channel,
+    "switch_off_sweep": case_switch_off_sweep,
 }
 MEASUREMENT_CASES = ("pileup_pairs", "pileup_single", "timing", "class_agreement")
 
