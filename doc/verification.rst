@@ -587,10 +587,11 @@ that the failing channels can be read from it (for example ``merger: queues
 0000000000010000 underflow``).
 
 To show that an assertion can fail at all, ``dv/checkers/firing.tsv`` holds
-deliberate test bugs: one-line faults in the RTL of the unit that the checker
-watches, one for each assertion that such a fault can break. Rows f001 to
-f121 are for the discriminator's checkers, and the rows from f122 on are for
-the analyzer's checkers and the monitors of its testbench. ``make
+deliberate test bugs: one-line faults, in the RTL of the unit that the
+checker watches or, where no design fault can break an assertion, in the
+testbench. Rows f001 to f121 are for the discriminator's checkers, f122 to
+f239 for the analyzer's checkers and the monitors of its testbench, and the
+rows from f240 on for the gain engine's. ``make
 checker-firing`` applies every row to its own copy of the tree and runs the
 row's test on Verilator and on the team simulator. A run counts as fired only
 when it fails and its log holds that assertion's message, and the target fails
@@ -2505,6 +2506,7 @@ each). The report gives the engine's files (``rtl/slk_gain_*``) on their own
 and fails when their line or branch coverage is below 90 %. To check the
 engine alone, select its tests:
 
+.. code-block:: sh
 
    make -j2 coverage T='gain_%'
 
@@ -2520,6 +2522,7 @@ the run guard off, then with ``RUN_LIMIT`` at 255.
 The engine's run of its 24 cases and two unit tests, 52 runs in all, passed
 and gave these figures.
 
+.. list-table::
    :header-rows: 1
 
    * - File
@@ -2553,10 +2556,12 @@ monitors have ``cover_back_to_back``). The fewest were
 ``refused_writes``), ``cover_gain_frame_missing_last``,
 ``cover_reset_while_valid`` and ``cover_two_strobes`` (4 each).
 
-The one arm not reached is the ``else`` arm of the access phase chain in
+The ``else`` arm of the access phase chain in
 ``rtl/slk_gain_registers.sv`` (the line ``end else if (access_first ||
-phase_q != '0) begin``). It is left uncovered and not excluded until its
-reason is confirmed against the register block's design.
+phase_q != '0) begin``) is excluded in ``dv/coverage/exclusions.txt``, as
+the same arm of the analyzer's register block is. The arms above it leave
+only clocks with an access and no ``pready``, and in those ``access_first``
+holds whenever the phase is 0, so the condition is always true.
 
 Bound checkers
 ~~~~~~~~~~~~~~
@@ -2568,24 +2573,57 @@ the tracker and the loop. The engine's testbench binds three monitors beside
 them, the port monitor on ``gain_code``, ``gain_strobe`` and ``irq`` and the
 shared APB and stream monitors. Together they hold 116 concurrent assertions.
 
-Rows ``f240`` to ``f340`` of ``dv/checkers/firing.tsv`` put one fault into a
-copy of the tree for each assertion that a one-line fault of the engine's RTL
-can break and that a test drives. A fault for a testbench monitor is placed
-in the RTL that drives the ports the monitor watches. Several rows share one
-fault where two checkers test the same rule, for example ``s_axis_tready``
-high in reset, which the input checker, the top-level checker and the stream
-monitor each catch. Each row is judged by its own message only.
+Rows ``f240`` to ``f357`` of ``dv/checkers/firing.tsv`` put one fault into a
+copy of the tree for every one of the 116 assertions. Most faults are in the
+engine's RTL, and a fault for a testbench monitor is then placed in the RTL
+that drives the ports the monitor watches. Several rows share one fault
+where two checkers test the same rule, for example ``s_axis_tready`` high in
+reset, which the input checker, the top-level checker and the stream monitor
+each catch. Each row is judged by its own message only.
+
+Some assertions can only be broken from the testbench side, so their rows
+put the fault into a testbench file:
+
+* The channel ranges of the tracker and the loop (f352, f353). The unit
+  tests feed their four-channel instances only the channels those have. The
+  rows drop that filter, so the small instances get hits and updates of
+  channels 4 to 15.
+* The checks of the APB master and of the stream source (f346 to f348).
+  The rows offer the data of the next beat, which is unknown past the last
+  beat of the file, latch the wrong address for the access phase, and raise
+  ``penable`` a clock late.
+* The slow window of the APB monitor (f349). The gain testbench binds the
+  monitor without one, and every access of the engine has two wait states.
+  The row binds it with every address in the window.
+* A stalled or withdrawn beat and a beat in reset (f350, f351). The engine
+  never stalls, and its ``s_axis_tready`` is its reset input, so no single
+  fault of the engine or the source gives either one. The rows change what
+  the monitor is bound to, ``tready`` low on last beats and ``rst_n`` low
+  while a beat is offered.
+
+The unknown-value checks need a run in four states, because the
+engine otherwise starts from random two-state values. A test in the table can
+carry make variables, and ``gain_<case>_DUT=`` runs that case on the team
+simulator without a two-state start. Rows f341 to f345 run ``first_clock``
+or ``registers`` so, with a flop left without its reset (the accumulators,
+``irq``, ``pready``, the interrupt mask) or ``s_axis_tready`` gated by a
+record field that has no reset. Verilator runs in two states, so these rows
+and the stream source row f346 cannot fire there.
 
 Each row runs the cheapest test that reaches its situation. The tracker's
 and the loop's rows run their unit tests (``gain_tracker``, ``gain_loop``),
-which bind only that unit's checker. The other rows run directed cases
-(``gain_first_clock``, ``gain_framing``, ``gain_refused_writes``,
-``gain_limits_slew``, ``gain_run_guard``, ``gain_writes_while_running``),
+which bind only that unit's checker. The other rows run directed cases,
 which bind every checker and monitor. The loop's checks of its own inputs
-(a code write to a tracked channel, a second update of a channel in flight, a
-setting that changes under an update, an imbalance out of range) can only be
-broken by a fault in the tracker or the registers, so their rows run a
-directed case as well.
+(a code write to a tracked channel, a code write or a limit or setting
+change against an update in flight, a second update of a channel in flight,
+an imbalance out of range) can only be broken by a fault in the tracker or
+the registers, so their rows run a directed case as well. The rows of a
+write against an update in flight (f297, f354, f355) run
+``refused_writes_in_update``, which places writes of ``LOOP_GAIN``,
+``POLARITY``, ``CODE``, ``CODE_MIN`` and ``CODE_MAX`` in every clock of an
+update in the loop. The fault of the step product also runs
+``uncapped_steps`` (f356, f357), because ``limits_slew`` caps every step and
+a wrong product passes it.
 
 Note that a unit test stops after 100 errors of its own reference check. A
 fault that the reference sees in every clock can therefore end the run
@@ -2594,10 +2632,13 @@ few channels or few clocks. The row for ``tracker: RUN of channel %0d above
 RUN_LIMIT`` runs ``gain_run_guard`` for this reason, because a run must pass
 its limit before the assertion can fail and the unit test stops long before.
 
-The engine's rows took 87 minutes with two copies at a time on the shared
+The first 101 rows took 87 minutes with two copies at a time on the shared
 machine, of which about a quarter of an hour went to the unmutated
-baselines of the eight tests. You can run them alone by passing their ids to ``python3
-scripts/mutants.py --table dv/checkers/firing.tsv run --message``.
+baselines of the eight tests. The 17 rows from f341 on and the repointed
+f297 were run in three calls with two copies at a time, each row in 64 to
+150 seconds for both simulators. You can run rows alone by passing their
+ids to ``python3 scripts/mutants.py --table dv/checkers/firing.tsv run
+--message``.
 
 .. list-table::
    :header-rows: 1
@@ -2615,14 +2656,14 @@ scripts/mutants.py --table dv/checkers/firing.tsv run --message``.
      - 11
    * - ``slk_gain_tracker_checker``
      - 27
-     - 26
-     - 26
-     - 26
+     - 27
+     - 27
+     - 27
    * - ``slk_gain_loop_checker``
      - 26
-     - 23
-     - 22
-     - 22
+     - 27
+     - 26
+     - 26
    * - ``slk_gain_registers_checker``
      - 13
      - 13
@@ -2630,88 +2671,70 @@ scripts/mutants.py --table dv/checkers/firing.tsv run --message``.
      - 13
    * - ``slk_gain_top_checker``
      - 9
+     - 9
      - 8
-     - 8
-     - 8
+     - 9
    * - ``slk_gain_engine_checker``
      - 10
-     - 10
+     - 11
      - 10
      - 10
    * - ``slk_tb_gain_port_monitor``
      - 5
+     - 5
      - 4
-     - 4
-     - 4
+     - 5
    * - ``slk_tb_apb_monitor`` (gain testbench)
      - 9
-     - 4
-     - 4
-     - 4
+     - 9
+     - 7
+     - 9
    * - ``slk_tb_analyzer_axis_monitor`` (gain testbench)
      - 6
-     - 2
-     - 2
-     - 2
+     - 6
+     - 4
+     - 6
    * - all
      - 116
-     - 101
-     - 100
-     - 100
+     - 118
+     - 110
+     - 116
 
-The assertions below were not shown to fire. Only the first has a row in the
-table.
+Every assertion fired on the team simulator. The six below did not fire on
+Verilator.
 
 .. list-table::
    :header-rows: 1
-   :widths: 36 14 50
+   :widths: 40 12 48
 
    * - Assertion
-     - Not shown on
-     - Reason
-   * - ``loop: a loop setting changed while an update was in the loop``
-     - both
-     - The fault lets a global setting be written while the engine is
-       enabled. The only case that writes one then,
-       ``gain_writes_while_running``, does so before the first update, so
-       the registers checker caught the write but no update was in the loop.
-   * - ``loop: code write of channel %0d meets an update of that channel``,
-       ``loop: code limits changed while an update of the channel was in the
-       loop``
-     - both, not in the table
-     - Only a fault in the registers that accepts a ``CODE``, ``CODE_MIN`` or
-       ``CODE_MAX`` write of a tracked channel can break these, and no case
-       writes them while records of that channel are in flight.
-       ``gain_refused_writes`` makes such writes with no records, and the
-       loop's and the registers' own checks of a write to a tracked channel
-       fire there.
-   * - ``tracker: hit for channel %0d above the channels built``, ``loop:
-       update of channel %0d, which does not exist``
-     - both, not in the table
-     - The channel field has four bits and the engine builds 16 channels. In
-       the unit tests the four-channel instances get only what the
-       testbench sends, so no fault of the unit can break them.
-   * - ``top: an output is unknown out of reset``, ``gain: gain_code,
-       gain_strobe or irq unknown``, ``apb: pready or pslverr unknown``,
-       ``apb: read data unknown``, ``axis: tready unknown``
-     - both, not in the table
-     - Both simulators run the engine in two states, so no fault of the
-       engine can make an output unknown.
-   * - ``apb: pready not in the fifth access clock``
-     - both, not in the table
-     - The gain testbench binds the monitor with no slow address range, so
-       the check never applies. Every access of the engine has two wait
-       states.
-   * - ``apb: request changed before pready``, ``apb: setup phase not
-       followed by the access phase``, ``axis: beat changed or withdrawn
-       before the handshake``, ``axis: beat unknown``
-     - both, not in the table
-     - These check the testbench's own APB master and stream source.
-   * - ``axis: beat transferred while rst_n is low``
-     - both, not in the table
-     - The stream source holds ``tvalid`` low in reset, so even a fault that
-       raises ``s_axis_tready`` in reset gives no transfer. The rows for
-       ``tready`` in reset cover the engine's side.
+     - Row
+     - Result on Verilator
+   * - ``top: an output is unknown out of reset``
+     - f341
+     - Both seeds failed on the checks of clock 0 (accumulators and codes
+       not at their reset value), not on this message.
+   * - ``gain: gain_code, gain_strobe or irq unknown``
+     - f342
+     - Passed on both seeds.
+   * - ``apb: pready or pslverr unknown``
+     - f343
+     - Seed 1 passed, and seed 2 failed on the APB master's check of
+       ``pready`` in the setup clock, not on this message.
+   * - ``apb: read data unknown``
+     - f344
+     - Both seeds failed on the model check of the first ``CTRL`` read,
+       which returned a nonzero mask, not on this message.
+   * - ``axis: tready unknown``
+     - f345
+     - Passed on both seeds.
+   * - ``axis: beat unknown``
+     - f346
+     - Passed on both seeds. The model is run on the beats that the engine
+       received, so the shifted data is not a mismatch.
+
+Verilator runs in two states, so no unknown value reaches these checks
+there.
 
 Mutants
 ~~~~~~~
