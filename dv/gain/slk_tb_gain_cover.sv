@@ -319,77 +319,81 @@ module slk_tb_gain_cover
     code_channel_q <= code_channel;
   end
 
+  // The disable condition reads rst_n after the clock edge, which leaves the last clock of
+  // a reset live. Every attempt therefore also needs rst_n as sampled, and an attempt that
+  // looks back needs the clocks it reads out of reset.
+
   // Cover points
   cover_gain_frame_early_last :
-  cover property (@(posedge clk) disable iff (!rst_n) frame_early_last);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && frame_early_last);
   cover_gain_frame_missing_last :
-  cover property (@(posedge clk) disable iff (!rst_n) frame_missing_last);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && frame_missing_last);
   cover_gain_frame_resync :
-  cover property (@(posedge clk) disable iff (!rst_n) frame_resync);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && frame_resync);
   cover_gain_refused_unmapped :
-  cover property (@(posedge clk) disable iff (!rst_n) refused_unmapped);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && refused_unmapped);
   cover_gain_refused_misaligned :
-  cover property (@(posedge clk) disable iff (!rst_n) refused_misaligned);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && refused_misaligned);
   cover_gain_refused_read_only :
-  cover property (@(posedge clk) disable iff (!rst_n) refused_read_only);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && refused_read_only);
   cover_gain_refused_global :
-  cover property (@(posedge clk) disable iff (!rst_n) refused_global);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && refused_global);
   cover_gain_refused_setting :
-  cover property (@(posedge clk) disable iff (!rst_n) refused_setting);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && refused_setting);
   cover_gain_refused_code_tracked :
-  cover property (@(posedge clk) disable iff (!rst_n) refused_code_tracked);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && refused_code_tracked);
   cover_gain_refused_code_limits :
-  cover property (@(posedge clk) disable iff (!rst_n) refused_code_limits);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && refused_code_limits);
   cover_gain_refused_min_above_max :
-  cover property (@(posedge clk) disable iff (!rst_n) refused_min_above_max);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && refused_min_above_max);
   cover_gain_refused_max_below_min :
-  cover property (@(posedge clk) disable iff (!rst_n) refused_max_below_min);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && refused_max_below_min);
   cover_gain_window_left :
-  cover property (@(posedge clk) disable iff (!rst_n) window_left);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && window_left);
   cover_gain_window_right :
-  cover property (@(posedge clk) disable iff (!rst_n) window_right);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && window_right);
   cover_gain_out_below :
-  cover property (@(posedge clk) disable iff (!rst_n) out_below);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && out_below);
   cover_gain_out_above :
-  cover property (@(posedge clk) disable iff (!rst_n) out_above);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && out_above);
   cover_gain_edge_below :
-  cover property (@(posedge clk) disable iff (!rst_n) edge_hit[0]);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && edge_hit[0]);
   cover_gain_edge_left_low :
-  cover property (@(posedge clk) disable iff (!rst_n) edge_hit[1]);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && edge_hit[1]);
   cover_gain_edge_left_high :
-  cover property (@(posedge clk) disable iff (!rst_n) edge_hit[2]);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && edge_hit[2]);
   cover_gain_edge_right_low :
-  cover property (@(posedge clk) disable iff (!rst_n) edge_hit[3]);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && edge_hit[3]);
   cover_gain_edge_right_high :
-  cover property (@(posedge clk) disable iff (!rst_n) edge_hit[4]);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && edge_hit[4]);
   cover_gain_edge_above :
-  cover property (@(posedge clk) disable iff (!rst_n) edge_hit[5]);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && edge_hit[5]);
   cover_gain_locked :
-  cover property (@(posedge clk) disable iff (!rst_n) locked_seen != '0);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && locked_seen != '0);
   cover_gain_clamp_min :
-  cover property (@(posedge clk) disable iff (!rst_n) clamp_min != '0);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && clamp_min != '0);
   cover_gain_clamp_max :
-  cover property (@(posedge clk) disable iff (!rst_n) clamp_max != '0);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && clamp_max != '0);
   cover_gain_clamp_held :
-  cover property (@(posedge clk) disable iff (!rst_n) clamp_held != '0);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && clamp_held != '0);
   cover_gain_slew :
-  cover property (@(posedge clk) disable iff (!rst_n) slew);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && slew);
   cover_gain_settle_skip :
-  cover property (@(posedge clk) disable iff (!rst_n) settle_skip);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && settle_skip);
   cover_gain_run_guard :
-  cover property (@(posedge clk) disable iff (!rst_n) lost_peak);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && lost_peak);
   cover_gain_timeout :
-  cover property (@(posedge clk) disable iff (!rst_n) timeouts != '0);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && timeouts != '0);
   cover_gain_update_cancelled :
-  cover property (@(posedge clk) disable iff (!rst_n) cancelled != '0);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && cancelled != '0);
   cover_gain_consecutive_batch_ends :
-  cover property (@(posedge clk) disable iff (!rst_n) consecutive);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && consecutive);
   cover_gain_strobe_clock_zero :
-  cover property (@(posedge clk) disable iff (!rst_n) strobe_clock_zero);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && strobe_clock_zero);
   cover_gain_code_write_strobe :
-  cover property (@(posedge clk) disable iff (!rst_n) code_strobe);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && code_strobe);
   cover_gain_track_at_batch_end :
-  cover property (@(posedge clk) disable iff (!rst_n) track_at_batch_end != '0);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && track_at_batch_end != '0);
 
   // Count for the end of the run
   logic  [EVENTS-1:0] seen;

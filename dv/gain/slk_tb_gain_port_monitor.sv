@@ -32,21 +32,26 @@ module slk_tb_gain_port_monitor #(
   assert property (@(posedge clk) !$isunknown(gain_strobe) && !$isunknown(gain_code) && !$isunknown(irq))
   else $error("gain: gain_code, gain_strobe or irq unknown");
 
-  // A code moves only with its strobe
+  // A code moves only with its strobe. The disable condition reads rst_n after the
+  // clock edge, which leaves the last clock of a reset live, so every attempt also
+  // needs rst_n as sampled, and a look back the clock before out of reset.
   for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_channel
     code_with_strobe :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !gain_strobe[channel] |-> $stable(gain_code[channel*CODE_W+:CODE_W]))
+        rst_n && $past(rst_n) && !gain_strobe[channel]
+        |-> $stable(gain_code[channel*CODE_W+:CODE_W]))
     else $error("gain: channel %0d code changed without its strobe", channel);
   end
 
   // Cover points
   cover_two_strobes :
-  cover property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && $countones(gain_strobe) > 1);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rst_n && $past(rst_n) && $countones(gain_strobe) > 1);
   cover_strobes_back_to_back :
-  cover property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && gain_strobe != '0 ##1 gain_strobe != '0);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rst_n && $past(rst_n) && gain_strobe != '0 ##1 gain_strobe != '0);
   cover_irq_rise :
-  cover property (@(posedge clk) disable iff (!rst_n) $rose(irq));
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && $past(rst_n) && $rose(irq));
 
   // Cover counts for the end of the run
   int   strobes;

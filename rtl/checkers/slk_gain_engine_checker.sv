@@ -161,34 +161,38 @@ module slk_gain_engine_checker
       if (old_value > high) high = old_value;
     end
 
+    // The disable condition reads rst_n after the clock edge, which leaves the last clock of
+    // a reset live. Every attempt therefore also needs rst_n as sampled, and an attempt that
+    // looks back needs the clocks it reads out of reset.
+
     // Every acting batch that the guard lets through, and no other, updates its channel
     assert property (@(posedge clk) disable iff (!rst_n)
-        settled && sends && $past(tracking[channel], 1) && $past(tracking[channel], 2)
+        rst_n && settled && sends && $past(tracking[channel], 1) && $past(tracking[channel], 2)
         && $past(tracking[channel], 3) && $past(tracking[channel], 4)
         && $past(tracking[channel], 5)
         |-> $past(update_valid && update_channel == CHANNEL) && $past(update_imbalance) == batch_error)
     else $error("engine: channel %0d batch of e %0d sent no update", channel, batch_error);
 
     assert property (@(posedge clk) disable iff (!rst_n)
-        settled && update_valid && update_channel == CHANNEL |=> sends)
+        rst_n && settled && update_valid && update_channel == CHANNEL |=> sends)
     else $error("engine: update of channel %0d without an acting batch", channel);
 
     // No update of a channel held by the guard
     assert property (@(posedge clk) disable iff (!rst_n)
-        settled && update_valid && update_channel == CHANNEL
+        rst_n && settled && update_valid && update_channel == CHANNEL
         |-> !state[channel].guard ##1 !state[channel].guard)
     else $error("engine: update of channel %0d under its guard", channel);
 
     // The loop writes each update once, unless the channel stops before the write
     assert property (@(posedge clk) disable iff (!rst_n)
-        (update_valid && update_channel == CHANNEL && tracking[channel])
+        rst_n && (update_valid && update_channel == CHANNEL && tracking[channel])
         ##1 tracking[channel] [* LOOP_HOLD]
         |=> accumulator[channel] == stepped)
     else $error("engine: channel %0d accumulator %h after an update", channel,
                 accumulator[channel]);
 
     assert property (@(posedge clk) disable iff (!rst_n)
-        settled && loop_moved
+        rst_n && settled && loop_moved
         |-> $past(update_valid && update_channel == CHANNEL, LOOP_DELAY)
             && $past(tracking[channel], 1) && $past(tracking[channel], 2)
             && $past(tracking[channel], 3) && $past(tracking[channel], 4)
@@ -198,7 +202,7 @@ module slk_gain_engine_checker
 
     // A loop write moves by at most MAX_STEP and never away from the limits
     assert property (@(posedge clk) disable iff (!rst_n)
-        settled && !host_write_q[channel]
+        rst_n && settled && !host_write_q[channel]
         |-> new_value - old_value <= sum_t'(max_step_q)
             && old_value - new_value <= sum_t'(max_step_q)
             && new_value >= low && new_value <= high)
@@ -207,22 +211,23 @@ module slk_gain_engine_checker
 
     // A code changes only with its strobe
     assert property (@(posedge clk) disable iff (!rst_n)
-        settled && gain_code[channel*CODE_W+:CODE_W] != $past(gain_code[channel*CODE_W+:CODE_W])
+        rst_n && settled
+        && gain_code[channel*CODE_W+:CODE_W] != $past(gain_code[channel*CODE_W+:CODE_W])
         |-> gain_strobe[channel])
     else $error("engine: channel %0d code changed without its strobe", channel);
   end
 
   // Every selected record is counted once after the selection
   assert property (@(posedge clk) disable iff (!rst_n)
-      count_selected == (count_settle_skip || count_out_of_window || count_windowed))
+      rst_n |-> count_selected == (count_settle_skip || count_out_of_window || count_windowed))
   else $error("engine: selected %b, settle skip %b, out of window %b, windowed %b",
               count_selected, count_settle_skip, count_out_of_window, count_windowed);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0({count_settle_skip, count_out_of_window, count_windowed}))
+      rst_n |-> $onehot0({count_settle_skip, count_out_of_window, count_windowed}))
   else $error("engine: a record counted twice");
 
-  assert property (@(posedge clk) disable iff (!rst_n) count_selected |-> count_record)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && count_selected |-> count_record)
   else $error("engine: a selected record not counted as framed");
 
 endmodule

@@ -84,38 +84,46 @@ module slk_gain_input_checker
   assert property (@(posedge clk) s_axis_tready == rst_n)
   else $error("input: s_axis_tready is not rst_n");
 
+  // The disable condition reads rst_n after the clock edge, which leaves the last clock of
+  // a reset live. Every attempt therefore also needs rst_n as sampled, and an attempt that
+  // looks back needs the clocks it reads out of reset.
+
   // Framing
-  assert property (@(posedge clk) disable iff (!rst_n) frame_state != 2'd3)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> frame_state != 2'd3)
   else $error("input: illegal framing state");
 
-  assert property (@(posedge clk) disable iff (!rst_n) !(record_done && frame_error))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> !(record_done && frame_error))
   else $error("input: one beat both completes a record and breaks the framing");
 
   // Hits L_HIT clocks after the record
-  assert property (@(posedge clk) disable iff (!rst_n) hit_valid == hit_delay_q[L_HIT-1])
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> hit_valid == hit_delay_q[L_HIT-1])
   else $error("input: hit is %0d where the reference selection has %0d", hit_valid, hit_delay_q[L_HIT-1]);
 
-  assert property (@(posedge clk) disable iff (!rst_n) hit_valid |-> hit_channel == channel_delay_q[L_HIT-1])
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && hit_valid |-> hit_channel == channel_delay_q[L_HIT-1])
   else $error("input: hit channel %0d is not the record's", hit_channel);
 
-  assert property (@(posedge clk) disable iff (!rst_n) hit_valid |-> hit_side == side_delay_q[L_HIT-1])
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && hit_valid |-> hit_side == side_delay_q[L_HIT-1])
   else $error("input: hit side %0d where the exact compare gives %0d", hit_side, side_delay_q[L_HIT-1]);
 
-  assert property (@(posedge clk) disable iff (!rst_n) hit_valid |=> !hit_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && hit_valid |=> !hit_valid)
   else $error("input: hits in consecutive clocks");
 
   // Counter strobes L_COUNT - 1 clocks after the record
-  assert property (@(posedge clk) disable iff (!rst_n) count_record == record_delay_q[STROBE_DELAY-1])
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n |-> count_record == record_delay_q[STROBE_DELAY-1])
   else $error("input: record strobe does not match the enabled records");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      count_frame_error == frame_error_delay_q[STROBE_DELAY-1])
+      rst_n |-> count_frame_error == frame_error_delay_q[STROBE_DELAY-1])
   else $error("input: frame error strobe does not match the enabled framing errors");
 
-  assert property (@(posedge clk) disable iff (!rst_n) count_selected == selected_delay_q[1])
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n |-> count_selected == selected_delay_q[1])
   else $error("input: selected strobe is not the hit two clocks back");
 
-  assert property (@(posedge clk) disable iff (!rst_n) count_selected |-> count_record)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && count_selected |-> count_record)
   else $error("input: selected strobe without a record strobe");
 
 endmodule

@@ -241,8 +241,12 @@ module slk_gain_loop_checker
       && at_limit == '0)
   else $error("loop: an accumulator or AT_LIMIT is not at its reset value in clock 0");
 
+  // The disable condition reads rst_n after the clock edge, which leaves the last clock of
+  // a reset live. Every attempt therefore also needs rst_n as sampled, and an attempt that
+  // looks back needs the clocks it reads out of reset.
+
   // Codes and strobes
-  assert property (@(posedge clk) disable iff (!rst_n) code_mismatch == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> code_mismatch == '0)
   else
     $error(
         "loop: gain_code differs from the integer part of the accumulator, channels %b",
@@ -252,14 +256,14 @@ module slk_gain_loop_checker
     );
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_of_reset_q |-> (code_moved & ~gain_strobe) == '0)
+      rst_n && out_of_reset_q |-> (code_moved & ~gain_strobe) == '0)
   else
     $error(
         "loop: a code changed without its strobe, channels %b", $sampled(code_moved & ~gain_strobe)
     );
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_of_reset_q |-> gain_strobe == expected_strobe)
+      rst_n && out_of_reset_q |-> gain_strobe == expected_strobe)
   else
     $error(
         "loop: gain_strobe %b where %b was expected",
@@ -273,7 +277,7 @@ module slk_gain_loop_checker
 
   // Only an uncancelled update or a host write changes an accumulator or AT_LIMIT
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_of_reset_q |-> ((accumulator_moved | limit_moved) & ~done_onehot & ~host_write_q) == '0)
+      rst_n && out_of_reset_q |-> ((accumulator_moved | limit_moved) & ~done_onehot & ~host_write_q) == '0)
   else
     $error(
         "loop: an accumulator changed with no update or host write, channels %b",
@@ -283,12 +287,12 @@ module slk_gain_loop_checker
     );
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_of_reset_q && entered_q[DONE_AGE] && !done
+      rst_n && out_of_reset_q && entered_q[DONE_AGE] && !done
       |-> !accumulator_moved[done_channel] || host_write_q[done_channel])
   else $error("loop: a cancelled update of channel %0d wrote its code", $sampled(done_channel));
 
   // Result of every update
-  assert property (@(posedge clk) disable iff (!rst_n) done |-> wide_t'(done_value) == expected_q)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && done |-> wide_t'(done_value) == expected_q)
   else
     $error(
         "loop: channel %0d accumulator 0x%06x after an update, 0x%06x expected",
@@ -304,7 +308,7 @@ module slk_gain_loop_checker
     );
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      done |-> at_limit[done_channel] == expected_clamp_q)
+      rst_n && done |-> at_limit[done_channel] == expected_clamp_q)
   else
     $error(
         "loop: channel %0d AT_LIMIT %0d after an update, %0d expected",
@@ -319,7 +323,7 @@ module slk_gain_loop_checker
         )
     );
 
-  assert property (@(posedge clk) disable iff (!rst_n) done |-> move <= max_step_q)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && done |-> move <= max_step_q)
   else
     $error(
         "loop: channel %0d moved from 0x%06x to 0x%06x, more than MAX_STEP",
@@ -335,20 +339,20 @@ module slk_gain_loop_checker
     );
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      done |-> raise_q ? done_value >= old_q : done_value <= old_q)
+      rst_n && done |-> raise_q ? done_value >= old_q : done_value <= old_q)
   else $error("loop: channel %0d moved against its step", $sampled(done_channel));
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      done && done_value < old_q |-> done_value >= low_limit_q)
+      rst_n && done && done_value < old_q |-> done_value >= low_limit_q)
   else $error("loop: channel %0d moved down past CODE_MIN", $sampled(done_channel));
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      done && done_value > old_q |-> done_value <= high_limit_q)
+      rst_n && done && done_value > old_q |-> done_value <= high_limit_q)
   else $error("loop: channel %0d moved up past CODE_MAX", $sampled(done_channel));
 
   // Counter strobes
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_of_reset_q |-> count_update_q == done_changed)
+      rst_n && out_of_reset_q |-> count_update_q == done_changed)
   else
     $error(
         "loop: count.update %0d for a write that changed the code %0d",
@@ -361,7 +365,7 @@ module slk_gain_loop_checker
     );
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_of_reset_q |-> count_limit_q == (done && expected_clamp_q))
+      rst_n && out_of_reset_q |-> count_limit_q == (done && expected_clamp_q))
   else
     $error(
         "loop: count.limit %0d where the clamp was %0d",
@@ -374,7 +378,7 @@ module slk_gain_loop_checker
     );
 
   // Host code writes
-  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset_q |-> host_mismatch == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && out_of_reset_q |-> host_mismatch == '0)
   else
     $error(
         "loop: a host code write did not load its code or clear AT_LIMIT, channels %b",
@@ -383,26 +387,26 @@ module slk_gain_loop_checker
         )
     );
 
-  assert property (@(posedge clk) disable iff (!rst_n) code_write |-> !tracking[code_channel])
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && code_write |-> !tracking[code_channel])
   else $error("loop: code write of channel %0d while it tracks", $sampled(code_channel));
 
-  assert property (@(posedge clk) disable iff (!rst_n) !meets_write)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> !meets_write)
   else
     $error(
         "loop: code write of channel %0d meets an update of that channel", $sampled(code_channel)
     );
 
   // Hazards the loop relies on
-  assert property (@(posedge clk) disable iff (!rst_n) !repeated)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> !repeated)
   else
     $error("loop: second update of channel %0d while one is in the loop", $sampled(update_channel));
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_of_reset_q && busy != '0 |-> !global_moved)
+      rst_n && out_of_reset_q && busy != '0 |-> !global_moved)
   else $error("loop: a loop setting changed while an update was in the loop");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_of_reset_q |-> (busy & settings_moved) == '0)
+      rst_n && out_of_reset_q |-> (busy & settings_moved) == '0)
   else
     $error(
         "loop: code limits changed while an update of the channel was in the loop, channels %b",
@@ -413,16 +417,16 @@ module slk_gain_loop_checker
 
   // Inputs in range
   assert property (@(posedge clk) disable iff (!rst_n)
-      update_valid |-> int'(update_imbalance) <= IMBALANCE_LIMIT
+      rst_n && update_valid |-> int'(update_imbalance) <= IMBALANCE_LIMIT
       && int'(update_imbalance) >= -IMBALANCE_LIMIT)
   else $error("loop: imbalance %0d out of range", $sampled(update_imbalance));
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      update_valid |-> 32'(update_channel) < NUM_CHANNELS)
+      rst_n && update_valid |-> 32'(update_channel) < NUM_CHANNELS)
   else $error("loop: update of channel %0d, which does not exist", $sampled(update_channel));
 
   // Channels that do not exist
-  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset_q |-> idle_mismatch == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && out_of_reset_q |-> idle_mismatch == '0)
   else
     $error(
         "loop: a channel past NUM_CHANNELS left its reset state, channels %b",

@@ -72,23 +72,27 @@ module slk_gain_registers_checker
   assert property (@(posedge clk) !rst_n |-> !pready && !pslverr && prdata == '0 && !irq)
   else $error("gain registers: APB outputs or irq not low in reset");
 
-  assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable)
+  // The disable condition reads rst_n after the clock edge, which leaves the last clock of
+  // a reset live. Every attempt therefore also needs rst_n as sampled, and an attempt that
+  // looks back needs the clocks it reads out of reset.
+
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && pready |-> psel && penable)
   else $error("gain registers: pready outside an access phase");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      psel && penable |-> pready == (access_count_q == COUNT_W'(GAIN_WAIT_STATES)))
+      rst_n && psel && penable |-> pready == (access_count_q == COUNT_W'(GAIN_WAIT_STATES)))
   else $error("gain registers: pready not in the third access clock");
 
-  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready && prdata == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && pslverr |-> pready && prdata == '0)
   else $error("gain registers: pslverr without pready or with data");
 
   // Refused writes
-  assert property (@(posedge clk) disable iff (!rst_n) pready && pslverr && pwrite |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && pready && pslverr && pwrite |=> $stable(
       setting_bits
   ))
   else $error("gain registers: refused write changed a setting");
 
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid_q) $changed(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && past_valid_q && $changed(
       global_settings
   ) |-> !$past(
       enable
@@ -96,28 +100,28 @@ module slk_gain_registers_checker
   else $error("gain registers: global setting changed while enabled");
 
   // Settings seen by the engine
-  assert property (@(posedge clk) disable iff (!rst_n) tracking == (track & {GAIN_CHANNELS{enable}}))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> tracking == (track & {GAIN_CHANNELS{enable}}))
   else $error("gain registers: tracking is not TRACK and ENABLE");
 
-  assert property (@(posedge clk) disable iff (!rst_n) limits_ordered)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> limits_ordered)
   else $error("gain registers: CODE_MIN above CODE_MAX");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      global_settings.batch_log2 >= BATCH_LOG2_W'(BATCH_LOG2_MIN))
+      rst_n |-> global_settings.batch_log2 >= BATCH_LOG2_W'(BATCH_LOG2_MIN))
   else $error("gain registers: BATCH_LOG2 below its range");
 
   // Host code loads
-  assert property (@(posedge clk) disable iff (!rst_n) code_write |-> pready && pwrite && !pslverr)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && code_write |-> pready && pwrite && !pslverr)
   else $error("gain registers: code write without an accepted write");
 
-  assert property (@(posedge clk) disable iff (!rst_n) code_write |-> !track[code_channel])
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && code_write |-> !track[code_channel])
   else $error("gain registers: code write to channel %0d while tracked", code_channel);
 
-  assert property (@(posedge clk) disable iff (!rst_n) code_write |-> code_inside)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && code_write |-> code_inside)
   else $error("gain registers: code 0x%04h written outside the limits", code_value);
 
   // Interrupt
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid_q) irq == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && past_valid_q |-> irq == $past(
       (sticky & irq_mask) != '0
   ))
   else $error("gain registers: irq does not follow the masked sticky bits");

@@ -101,103 +101,120 @@ module slk_gain_tracker_checker
     update_expected = acting_batch && !lost_peak && kept_tracking;
   end
 
+  // The disable condition reads rst_n after the clock edge, which leaves the last clock of
+  // a reset live. Every attempt therefore also needs rst_n as sampled, and an attempt that
+  // looks back needs the clocks it reads out of reset.
+
   // Record events
-  assert property (@(posedge clk) disable iff (!rst_n) hit_valid |=> !hit_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && hit_valid |=> !hit_valid)
   else $error("tracker: hits in consecutive clocks");
 
-  assert property (@(posedge clk) disable iff (!rst_n) hit_valid |-> tracking_delay_q[L_HIT-1][hit_channel])
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && hit_valid |-> tracking_delay_q[L_HIT-1][hit_channel])
   else $error("tracker: hit for channel %0d, which did not track at its record time", hit_channel);
 
-  assert property (@(posedge clk) disable iff (!rst_n) hit_valid |-> 32'(hit_channel) < NUM_CHANNELS)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && hit_valid |-> 32'(hit_channel) < NUM_CHANNELS)
   else $error("tracker: hit for channel %0d above the channels built", hit_channel);
 
   // Every hit counted exactly once
   assert property (@(posedge clk) disable iff (!rst_n)
-      hit_valid |-> ##(STROBE_DELAY) $onehot({settle_skip, out_of_window, windowed}))
+      rst_n && hit_valid |-> ##(STROBE_DELAY) $onehot({settle_skip, out_of_window, windowed}))
   else $error("tracker: a hit without exactly one of skip, out of window and windowed");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      settle_skip || out_of_window || windowed |-> hit_delay_q[STROBE_DELAY-1])
+      rst_n && (settle_skip || out_of_window || windowed) |-> hit_delay_q[STROBE_DELAY-1])
   else $error("tracker: record strobe without a hit");
 
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({settle_skip, out_of_window, windowed}))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n |-> $onehot0({settle_skip, out_of_window, windowed}))
   else $error("tracker: more than one record strobe in one clock");
 
-  assert property (@(posedge clk) disable iff (!rst_n) out_of_window |-> side_delay_q[STROBE_DELAY-1] == SIDE_OUT)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && out_of_window |-> side_delay_q[STROBE_DELAY-1] == SIDE_OUT)
   else $error("tracker: out of window strobe for a record in a window");
 
-  assert property (@(posedge clk) disable iff (!rst_n) windowed |-> side_delay_q[STROBE_DELAY-1] != SIDE_OUT)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && windowed |-> side_delay_q[STROBE_DELAY-1] != SIDE_OUT)
   else $error("tracker: windowed strobe for a record outside both windows");
 
-  assert property (@(posedge clk) disable iff (!rst_n) settle_skip |-> state[batch_channel].settling)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && settle_skip |-> state[batch_channel].settling)
   else $error("tracker: skipped a record of channel %0d, which was not settling", batch_channel);
 
   // Batch ends
-  assert property (@(posedge clk) disable iff (!rst_n) batch |-> windowed)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && batch |-> windowed)
   else $error("tracker: batch end without a windowed record");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      batch |-> 32'(counts[batch_channel].left) + 32'(counts[batch_channel].right) + 1
+      rst_n && batch |-> 32'(counts[batch_channel].left) + 32'(counts[batch_channel].right) + 1
       == 32'd1 << batch_log2_delay_q[L_COUNT-2])
   else $error("tracker: batch of channel %0d ended before L + R reached 2^B", batch_channel);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      batch |=> 32'(last[batch_channel_q].left) + 32'(last[batch_channel_q].right)
+      rst_n && batch |=> 32'(last[batch_channel_q].left) + 32'(last[batch_channel_q].right)
       == 32'd1 << batch_log2_delay_q[L_COUNT-1])
   else $error("tracker: LAST of channel %0d does not hold 2^B records", batch_channel_q);
 
-  assert property (@(posedge clk) disable iff (!rst_n) lost_peak |-> acting_batch)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && lost_peak |-> acting_batch)
   else $error("tracker: run guard fired without an acting batch");
 
   // Updates
-  assert property (@(posedge clk) disable iff (!rst_n) update_valid == update_expected)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> update_valid == update_expected)
   else $error("tracker: update is %0d where the finished batch asks for %0d", update_valid, update_expected);
 
-  assert property (@(posedge clk) disable iff (!rst_n) update_valid |-> batch && update_channel == batch_channel)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && update_valid |-> batch && update_channel == batch_channel)
   else $error("tracker: update of channel %0d without its batch end", update_channel);
 
-  assert property (@(posedge clk) disable iff (!rst_n) update_valid |-> update_magnitude > deadband_then)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && update_valid |-> update_magnitude > deadband_then)
   else $error("tracker: update with |e| = %0d inside the deadband", update_magnitude);
 
-  assert property (@(posedge clk) disable iff (!rst_n) update_valid |-> wide_t'(update_imbalance) == batch_imbalance)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && update_valid |-> wide_t'(update_imbalance) == batch_imbalance)
   else $error("tracker: update imbalance %0d where the batch has %0d", update_imbalance, batch_imbalance);
 
-  assert property (@(posedge clk) disable iff (!rst_n) update_valid |-> tracking[update_channel])
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && update_valid |-> tracking[update_channel])
   else $error("tracker: update of channel %0d, which does not track", update_channel);
 
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(timeouts) <= NUM_CHANNELS)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> 32'(timeouts) <= NUM_CHANNELS)
   else $error("tracker: %0d timeouts in one clock", timeouts);
 
   // Channel state
   for (genvar channel = 0; channel < GAIN_CHANNELS; channel++) begin : g_channel
     if (channel < NUM_CHANNELS) begin : g_used
       assert property (@(posedge clk) disable iff (!rst_n)
-          32'(counts[channel].left) + 32'(counts[channel].right)
+          rst_n |-> 32'(counts[channel].left) + 32'(counts[channel].right)
           < 32'd1 << batch_log2_delay_q[L_COUNT-1])
       else $error("tracker: counts of channel %0d reach 2^B", channel);
 
       assert property (@(posedge clk) disable iff (!rst_n)
-          timeout_delay_q[L_COUNT-1] != '0 |-> state[channel].ticks < timeout_delay_q[L_COUNT-1])
+          rst_n && timeout_delay_q[L_COUNT-1] != '0
+          |-> state[channel].ticks < timeout_delay_q[L_COUNT-1])
       else $error("tracker: TICKS of channel %0d reached TIMEOUT", channel);
 
+      // Count from 0 in clock 0, whatever the clock before held
       assert property (@(posedge clk) disable iff (!rst_n)
-          batches[channel] == $past(batches[channel])
+          rst_n |-> batches[channel] == ($past(rst_n) ? $past(batches[channel]) : '0)
           + 32'(batch_q && batch_channel_q == GAIN_CHANNEL_W'(channel)))
       else $error("tracker: BATCHES of channel %0d does not count its batch ends", channel);
 
-      assert property (@(posedge clk) disable iff (!rst_n) state[channel].guard |-> state[channel].no_peak)
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rst_n && state[channel].guard |-> state[channel].no_peak)
       else $error("tracker: GUARD without NO_PEAK on channel %0d", channel);
 
       assert property (@(posedge clk) disable iff (!rst_n)
-          state[channel].tracking == tracking_delay_q[L_COUNT-1][channel])
+          rst_n |-> state[channel].tracking == tracking_delay_q[L_COUNT-1][channel])
       else $error("tracker: TRACKING of channel %0d is not the tracking of L_COUNT clocks back", channel);
 
       assert property (@(posedge clk) disable iff (!rst_n)
-          !state[channel].tracking |-> counts[channel] == '0 && state[channel].ticks == '0)
+          rst_n && !state[channel].tracking |-> counts[channel] == '0 && state[channel].ticks == '0)
       else $error("tracker: channel %0d keeps counts or ticks while not tracking", channel);
 
       assert property (@(posedge clk) disable iff (!rst_n)
-          state[channel].tracking && run_limit_delay_q[L_COUNT-1] != '0
+          rst_n && state[channel].tracking && run_limit_delay_q[L_COUNT-1] != '0
           |-> state[channel].run <= run_limit_delay_q[L_COUNT-1])
       else $error("tracker: RUN of channel %0d above RUN_LIMIT", channel);
     end else begin : g_unused
