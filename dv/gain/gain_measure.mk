@@ -1,16 +1,24 @@
 # Gain engine figures and the closed-loop system test
 
 GAIN_MEASURE_CASES := $(BUILD)/gain/measure
+GAIN_FIGURE_DIR := $(BUILD)/gain/figures
 GAIN_MEASURE_TESTS :=
 
 # Measured cases on the team simulator, outside make test: case, cycle limit
 GAIN_MEASURED := \
 	rate:400000 \
 	host:300000 \
-	conservation:400000 \
+	conservation:400000
+
+# Closed-loop cases, one run a seed on the team simulator: case, cycle limit
+GAIN_SEEDED := \
 	loop:4000000 \
 	lost:4000000 \
-	drift:4000000
+	drift:3500000
+GAIN_SEEDS := 1 2 3
+
+# The drift case streams about two million beats, past the source's usual depth
+GAIN_SEEDED_BEATS := 4194304
 
 # Register one measured case
 # $(1) case, $(2) cycle limit
@@ -30,6 +38,86 @@ gain_measure_$(1)_ARGS := +case=$(GAIN_MEASURE_CASES)/$(1) +out=$$$$$$$$dir +max
 endef
 
 $(foreach entry,$(GAIN_MEASURED),$(eval $(call gain_measure_test,$(call top_field,$(entry),1),$(call top_field,$(entry),2))))
+
+# Register one seed of a closed-loop case with its own case files. The generator
+# and the simulator's random start take the same seed.
+# $(1) case, $(2) cycle limit, $(3) seed
+define gain_seeded_test
+TESTS += gain_measure_$(1)_$(3)
+GAIN_MEASURE_TESTS += gain_measure_$(1)_$(3)
+gain_measure_$(1)_$(3)_CASE := $(GAIN_MEASURE_CASES)/$(1)_$(3)
+gain_measure_$(1)_$(3)_TOP := slk_tb_gain_top
+gain_measure_$(1)_$(3)_FILES := $(GAIN_LIST) $(GAIN_TB_LIST)
+gain_measure_$(1)_$(3)_CHECKS := $(GAIN_CHECK_LIST) $(GAIN_MONITOR_LIST)
+gain_measure_$(1)_$(3)_CHECKERS := slk_model.gain.check
+gain_measure_$(1)_$(3)_SEEDS := $(3)
+gain_measure_$(1)_$(3)_SIMS :=
+gain_measure_$(1)_$(3)_DUT := slk_gain_top
+gain_measure_$(1)_$(3)_DEFINES := SLK_TB_AXIS_BEATS=$(GAIN_SEEDED_BEATS)
+gain_measure_$(1)_$(3)_PRE := $(GAIN_MEASURE_CASES)/$(1)_$(3)/cmds.txt
+gain_measure_$(1)_$(3)_ARGS := +case=$(GAIN_MEASURE_CASES)/$(1)_$(3) +out=$$$$$$$$dir +max_clocks=$(2)
+
+$(GAIN_MEASURE_CASES)/$(1)_$(3)/cmds.txt: $(GAIN_MODEL_FILES)
+	@echo "case: gain measure $(1) seed $(3)"
+	@rm -rf $$(@D) && mkdir -p $$(@D)
+	@cd dv/model && $(TOP_PYTHON) -m slk_model.gain.generator $(1) $(CURDIR)/$$(@D) --seed $(3) 2>&1 \
+	  | tee $(CURDIR)/$$(@D)/cases.log
+endef
+
+$(foreach entry,$(GAIN_SEEDED),$(foreach seed,$(GAIN_SEEDS),$(eval $(call gain_seeded_test,$(call top_field,$(entry),1),$(call top_field,$(entry),2),$(seed)))))
+
+# Figures of one seed of a closed-loop case from its checked run, kept for the worst
+# $(1) case, $(2) seed
+define gain_measure_seed
+measure-gain_$(1)_$(2): check-gain_measure_$(1)_$(2)-team-$(2)
+	@dir=$(BUILD)/test/gain_measure_$(1)_$(2)/team/$(2); status=0; \
+	echo "measure: gain $(1) seed $(2)"; rm -f $$$$dir/figures.json; \
+	(cd dv/model && $(TOP_PYTHON) -m slk_model.gain.measure $(1) $(CURDIR)/$$$$dir \
+	  --keep $(CURDIR)/$$$$dir/figures.json) > $$$$dir/measure.log 2>&1 || status=$$$$?; \
+	cat $$$$dir/measure.log; \
+	if [ $$$$status -eq 0 ] && [ "$$$$(cat $$$$dir/result 2>/dev/null)" = PASS ] \
+	    && grep -q '^PASS' $$$$dir/measure.log && ! grep -Eq '(^|[^A-Z])(MISS|FAIL|ERROR)' $$$$dir/measure.log; then \
+	  echo PASS > $$$$dir/measure; echo "PASS measure gain $(1) seed $(2)"; \
+	else \
+	  echo FAIL > $$$$dir/measure; echo "FAIL measure gain $(1) seed $(2) (exit $$$$status, log $$$$dir/measure.log)"; \
+	fi
+
+.PHONY: measure-gain_$(1)_$(2)
+endef
+
+# Worst figures of a closed-loop case over its seeds, with the value of each seed
+# $(1) case
+define gain_measure_seeded
+measure-gain_$(1): $(foreach seed,$(GAIN_SEEDS),measure-gain_$(1)_$(seed))
+	@dir=$(GAIN_FIGURE_DIR); mkdir -p $$$$dir; status=0; \
+	runs="$(foreach seed,$(GAIN_SEEDS),$(BUILD)/test/gain_measure_$(1)_$(seed)/team/$(seed))"; \
+	echo "measure: gain $(1) over seeds $(GAIN_SEEDS)"; kept=""; \
+	for run in $$$$runs; do \
+	  [ "$$$$(cat $$$$run/measure 2>/dev/null)" = PASS ] || status=1; kept="$$$$kept $(CURDIR)/$$$$run/figures.json"; \
+	done; \
+	(cd dv/model && $(TOP_PYTHON) -m slk_model.gain.measure $(1) --worst $$$$kept) > $$$$dir/$(1).log 2>&1 \
+	  || status=$$$$?; \
+	cat $$$$dir/$(1).log; \
+	if [ $$$$status -eq 0 ] && grep -q '^PASS' $$$$dir/$(1).log \
+	    && ! grep -Eq '(^|[^A-Z])(MISS|FAIL|ERROR)' $$$$dir/$(1).log; then \
+	  echo PASS > $$$$dir/$(1).result; echo "PASS measure gain $(1)"; \
+	else \
+	  echo FAIL > $$$$dir/$(1).result; echo "FAIL measure gain $(1) (exit $$$$status, log $$$$dir/$(1).log)"; \
+	fi
+
+.PHONY: measure-gain_$(1)
+endef
+
+GAIN_SEEDED_FIGURES := $(foreach entry,$(GAIN_SEEDED),$(call top_field,$(entry),1))
+$(foreach case,$(GAIN_SEEDED_FIGURES),$(foreach seed,$(GAIN_SEEDS),$(eval $(call gain_measure_seed,$(case),$(seed)))))
+$(foreach case,$(GAIN_SEEDED_FIGURES),$(eval $(call gain_measure_seeded,$(case))))
+
+# The closed-loop figures join make measure-gain with a count of their own
+measure-gain: measure-gain-closed-loop
+measure-gain-closed-loop: $(addprefix measure-gain_,$(GAIN_SEEDED_FIGURES))
+	$(call summarize,$(foreach case,$(GAIN_SEEDED_FIGURES),$(GAIN_FIGURE_DIR)/$(case).result),measure-gain-closed-loop)
+
+.PHONY: measure-gain-closed-loop
 
 # Discriminator and gain engine joined by the broadcast connection, the loop
 # closed through the ADC lanes. The two file lists share packages, so they are
