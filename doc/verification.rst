@@ -1645,7 +1645,9 @@ the gain codes. The same files run on all three simulators.
        ``penable`` fall with ``rst_n`` and the transfer is logged as
        abandoned
    * - ``slk_tb_axis_source``
-     - replays ``beats.txt`` on the AXI4-Stream input
+     - replays ``beats.txt`` on the AXI4-Stream input, up to 2\ :sup:`20`
+       beats, or as many as the macro ``SLK_TB_AXIS_BEATS`` gives
+       (2\ :sup:`22` in the closed-loop cases)
    * - ``slk_tb_beat_logger``, ``slk_tb_irq_logger``
      - write ``beats_log.txt`` and ``irq.txt``
    * - ``slk_tb_gain_code_logger``
@@ -2058,7 +2060,9 @@ its run guard fired, both judged from the model as it runs. A drift starts
 at a given batch count and is paced by the channel's last ten batches, so
 the detector gain changes by the planned amount over the planned number of
 batches. You write a case with
-``python -m slk_model.gain.generator <case> <folder>``.
+``python -m slk_model.gain.generator <case> <folder> --seed <seed>``. The
+seed sets every channel's Poisson train and every draw, so two seeds give
+independent streams of the same case.
 
 Measurements
 ~~~~~~~~~~~~
@@ -2105,6 +2109,16 @@ the spectrum gives a capture edge at +13.7 % (the highest gain error at which
 the imbalance still lowers the gain) and a lock point at +0.16 %, where the
 falling background balances the line.
 
+The closed-loop cases ``loop``, ``lost`` and ``drift`` run once for each of
+the seeds in ``GAIN_SEEDS`` (1, 2 and 3), and the generator and the
+simulator's random start take the same seed. ``measure-gain_<case>_<seed>``
+runs one seed with its model check and figures, and keeps the figures in
+``figures.json`` in its run folder. ``measure-gain_<case>`` then runs
+``python -m slk_model.gain.measure <case> --worst`` on the kept files, which
+prints the figures of every seed and then each figure at its worst over the
+seeds and channels, into ``build/gain/figures/<case>.log``. A miss in any
+seed fails the figure.
+
 .. list-table::
    :header-rows: 1
 
@@ -2134,8 +2148,10 @@ falling background balances the line.
 
 ``loop`` starts channel 0 at +10 %, channel 1 at -10 % and channel 2 at
 +12.9 %, 0.8 points inside the capture edge, and runs 36 batches each.
-``lost`` starts channel 3 at +20 %. ``drift`` starts channel 0 at +10 %
-and, from its 30th batch, raises the detector gain by 5 % over 100 batches.
+``lost`` starts channel 3 at +20 %. ``drift`` starts channels 0, 5, 10 and 15
+at +10 %, each with a record every 10 clocks on average. After their 30th,
+34th, 38th and 42nd batch the detector gain of channels 0 and 10 rises by
+5 % and that of channels 5 and 15 falls by 5 %, each over 100 batches.
 A capture counts the batches after which every later batch end sees the
 line within 1 % of ``PEAK``.
 
@@ -2152,11 +2168,11 @@ line within 1 % of ``PEAK``.
      - ``measure-gain_rate``
    * - batch ends two clocks after another channel's
      - at least 15
-     - 77
+     - 75
      - ``measure-gain_rate``
    * - code changes against the model and ``UPDATES``
      - equal
-     - 678, 678 and 678
+     - 676, 676 and 676
      - ``measure-gain_rate``
    * - counters against the model
      - all equal
@@ -2164,11 +2180,11 @@ line within 1 % of ``PEAK``.
      - ``measure-gain_rate``, ``measure-gain_conservation``
    * - every framed record counted once
      - equal
-     - 93,693 = 15,193 + 13,329 + 50,598 + 14,573
+     - 93,693 = 15,340 + 13,873 + 49,989 + 14,491
      - ``measure-gain_conservation``
    * - ``WINDOWED`` against batches and discarded counts
      - equal
-     - 14,573 = 64 x 218 + 621
+     - 14,491 = 64 x 220 + 411
      - ``measure-gain_conservation``
    * - wait states under full traffic
      - 2
@@ -2176,41 +2192,49 @@ line within 1 % of ``PEAK``.
      - ``measure-gain_host``
    * - capture from +10 %
      - within 1 % in at most 30 batches
-     - 8 batches (``loop``), 8 batches (``drift``)
+     - at most 8 batches over 3 seeds (``loop``), at most 9 over 4 channels
+       in each of 3 seeds (``drift``)
      - ``measure-gain_loop``, ``measure-gain_drift``
    * - capture from -10 %
      - within 1 % in at most 30 batches
-     - 7 batches
+     - 7 batches in each of 3 seeds
      - ``measure-gain_loop``
    * - capture from +12.9 %, inside the capture range
      - within 1 % in at most 30 batches
-     - 17 batches
+     - at most 16 batches (15, 14 and 16)
      - ``measure-gain_loop``
    * - ``NO_PEAK`` during the captures
      - never
-     - never
+     - never, in 3 seeds
      - ``measure-gain_loop``
    * - start at +20 %, outside the capture range
      - ``NO_PEAK``, ``LOST``, code held off its limits
-     - guard at batch 32 with the line at +29.1 %, code 0x8036 held, not
-       at a limit
+     - in each of 3 seeds, guard at batch 32 with the line at +29.8 % to
+       +30.7 %, codes 0x803a, 0x803f and 0x803e held, none at a limit
      - ``measure-gain_lost``
    * - worst error over 100 batches of 5 % drift
      - at most 1 %
-     - 0.62 %
+     - 0.72 % (seed 2, channel 0) over 4 channels in each of 3 seeds
      - ``measure-gain_drift``
    * - rms error over those batches
      - at most 0.5 %
-     - 0.312 %
+     - 0.339 % (seed 2, channel 0), 0.110 % to 0.154 % on the channels
+       that drift down
      - ``measure-gain_drift``
    * - ``NO_PEAK`` during the drift
      - never
-     - never
+     - never, on 4 channels in each of 3 seeds
      - ``measure-gain_drift``
 
-Each case is written from seed 1 only, so a figure is one draw. The
-captures and the drift were also run with an earlier, eight times flatter
-curve and ``LOOP_SHIFT`` = 2, with the same outcome.
+Each closed-loop figure is the worst of three seeds, and of four channels in
+each seed for the drift, so it is the worst of a few draws and not a bound.
+The channels that drift up show about twice the rms error of those that
+drift down, with mean errors of +0.26 % to +0.31 % against +0.02 % to
++0.07 %. This fits a loop that lags the drift by about 0.13 %, which adds
+to the +0.16 % lock point on a rising gain and takes from it on a falling
+one. This reading rests on the mean errors alone. The captures and a drift
+on one channel were also run, from seed 1 only, with an earlier, eight
+times flatter curve and ``LOOP_SHIFT`` = 2, with the same outcome.
 
 System test
 ~~~~~~~~~~~
