@@ -2140,7 +2140,7 @@ seed fails the figure.
        stream
    * - ``RUN_LIMIT``
      - 32
-     - above the 17 batches of a capture from +12.9 % and never reached
+     - above the 14 to 16 batches of a capture from +12.9 % and never reached
        while a drift is followed
    * - ``DEADBAND``
      - 0
