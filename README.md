@@ -215,12 +215,13 @@ the test plan):
 | Figure | Result | Target | Make target |
 | --- | --- | --- | --- |
 | Codes, strobes, counters, `LAST` words and channel states against the model | 0 mismatches in every case | bit-exact | `make test`, `make measure` |
-| Rate: one record every two clocks, 16 channels, `BATCH_LOG2` = 4 | 60,000 of 60,000 records counted, 77 batch ends two clocks after another channel's, 678 code changes in the log, the model and `UPDATES` | no record missed, no update lost | `make measure-gain_rate` |
-| Conservation: framed = unselected + settle skips + out of window + windowed | 93,693 = 15,193 + 13,329 + 50,598 + 14,573 | exact | `make measure-gain_conservation` |
-| Conservation: windowed = 2^B batches + discarded counts | 14,573 = 64 x 218 + 621 | exact | `make measure-gain_conservation` |
-| Capture from +10 %, -10 % and +12.9 % (inside the capture range), `BATCH_LOG2` = 10 | within 1 % after 8, 7 and 17 batches, `NO_PEAK` never set | within 30 batches | `make measure-gain_loop` |
-| 5 % drift over 100 batches after a capture from +10 % | worst 0.62 %, rms 0.312 %, `NO_PEAK` never set | within 1 %, rms at most 0.5 % | `make measure-gain_drift` |
-| Start at +20 %, outside the capture range | run guard at batch 32, `NO_PEAK` and `LOST` set, code 0x8036 held, not at a limit | `NO_PEAK` and `LOST`, code held off its limits | `make measure-gain_lost` |
+| Rate: one record every two clocks, 16 channels, `BATCH_LOG2` = 4 | 60,000 of 60,000 records counted, 75 batch ends two clocks after another channel's, 676 code changes in the log, the model and `UPDATES` | no record missed, no update lost | `make measure-gain_rate` |
+| Conservation: framed = unselected + settle skips + out of window + windowed | 93,693 = 15,340 + 13,873 + 49,989 + 14,491 | exact | `make measure-gain_conservation` |
+| Conservation: windowed = 2^B batches + discarded counts | 14,491 = 64 x 220 + 411 | exact | `make measure-gain_conservation` |
+| Capture from +10 %, -10 % and +12.9 % (inside the capture range), `BATCH_LOG2` = 10, seeds 1 to 3 | within 1 % after at most 8, 7 and 16 batches (seeds 1, 2, 3: 8, 8, 8; 7, 7, 7; 15, 14, 16), `NO_PEAK` never set | within 30 batches | `make measure-gain_loop` |
+| Capture from +10 % on the four drift channels, seeds 1 to 3 | within 1 % after at most 9 batches (8 or 9 on each of the 12 channels) | within 30 batches | `make measure-gain_drift` |
+| 5 % drift over 100 batches after a capture from +10 %, up on channels 0 and 10, down on 5 and 15, seeds 1 to 3 | worst 0.72 %, rms at most 0.339 % over the 12 channels (seeds 1, 2, 3: worst 0.60 %, 0.72 %, 0.57 %, rms 0.320 %, 0.339 %, 0.292 %), `NO_PEAK` never set | within 1 %, rms at most 0.5 % | `make measure-gain_drift` |
+| Start at +20 %, outside the capture range, seeds 1 to 3 | run guard at batch 32 in each seed with the line at +29.8 %, +30.7 % and +30.5 %, `NO_PEAK` and `LOST` set, codes 0x803a, 0x803f and 0x803e held, none at a limit | `NO_PEAK` and `LOST`, code held off its limits | `make measure-gain_lost` |
 | System: discriminator and engine, the loop closed through the ADC lanes, every channel 10 % off | worst channel +1.25 % at the end | within 2 % | `make measure-gain_system` |
 | Host access under full traffic | 2 wait states on all 19,999 accesses | the specification's 2 | `make measure-gain_host` |
 
@@ -236,10 +237,10 @@ Verification figures:
 | Gain engine proofs at 4 channels | 5 properties proved by k-induction of depth 16, 1 cover reached; each of 8 deliberate faults gives a counterexample | `make formal`, `make formal-gain-planted` |
 | Checker assertions of the discriminator shown to fire by a deliberate fault | 116 of 125 on Verilator, 116 of 125 on the team simulator (121 faults) | `make checker-firing` |
 | Checker assertions of the analyzer shown to fire by a deliberate fault | 109 of 130 on both simulators (118 faults) | `make checker-firing` |
-| Checker assertions of the gain engine shown to fire by a deliberate fault | 100 of 116 on both simulators (101 faults) | `make checker-firing` |
+| Checker assertions of the gain engine shown to fire by a deliberate fault | 116 of 116 on the team simulator, 110 of 116 on Verilator (118 faults) | `make checker-firing` |
 | Directed cases of the discriminator on Icarus, through the netlist | 23 of 23 passed with the model check (the cases were run in three parts, not in one call of the target) | `make test-icarus` |
 | Analyzer cases on Icarus, through its netlist | 23 of 23 passed with the model check | `make test-analyzer-icarus` |
-| Gain engine cases on Icarus, through its netlist | 24 of 24 passed with the model check (22 in one call of the target, the two coverage cases alone) | `make test-gain-icarus` |
+| Gain engine cases on Icarus, through its netlist | 29 of 29 passed with the model check (22 in one call of the target, the two coverage cases and the five newest cases alone) | `make test-gain-icarus` |
 
 ## Synthesis and layout
 
@@ -355,21 +356,21 @@ buffers that repair added.
   discriminator's 102 rows that had fired on both simulators before runs were
   limited to 100 errors were not run again, so their results on the team
   simulator date from before the limit.
-- Of the gain engine's 116 checker and monitor assertions, 100 were shown to
-  fire on each simulator. The loop's check that its settings hold still
-  under an update did not fire (its only case writes a setting before the
-  first update), two loop checks of a host write against an update in flight
-  have no case that drives them, and 13 cannot be broken by a design fault
-  (five `$isunknown` checks, two channel ranges, and checks of the
-  testbench's own bus models). `gain_limits_slew`, the case of the loop's
-  slew row, caps every step, so a wrong product passed it; the loop's unit
-  test covers uncapped steps.
-- The scripts in `scripts/` grew from 911 to 1,021 lines, where the aim was
+- Of the gain engine's 116 checker and monitor assertions, all were shown
+  to fire on the team simulator and 110 on Verilator. The six others check
+  for unknown values, which Verilator's two-state runs never have, so their
+  rows run the team simulator in four states. Eight assertions can only be
+  broken from the testbench (two channel ranges of the unit tests, the APB
+  master's and the stream source's own checks, the APB monitor's slow
+  window, and a stalled beat and a beat in reset, which an engine that
+  never stalls and follows its reset input cannot give), so their faults are
+  in the testbench.
+- The scripts in `scripts/` grew from 911 to 1,023 lines, where the aim was
   to keep them at their size. The mutant script gained the run of the
   checker-firing table by assertion message, the log trimming that keeps a
   planted fault's copy from filling the disk, the baseline taken from the
-  runs of `make test`, and the lint of a gain engine mutant in its own file
-  list.
+  runs of `make test`, the lint of a gain engine mutant in its own file
+  list, and make variables after a firing row's test.
 - Verilator gives no expression coverage and no line points on continuous
   assignments, so the coverage figure does not cover them.
 - The equivalence checker finds unknown values in the reference of five
@@ -382,24 +383,16 @@ buffers that repair added.
   registers and the counters, and prove the count of every selected record
   on the count strobes, which carry no channel. Those parts rest on
   simulation.
-- The gain engine's closed-loop figures come from one seed each. The
-  testbench's stream source holds at most 2^20 beats, so the captures and
-  the start outside the capture range are separate runs and the drift runs
-  on one channel.
+- The gain engine's closed-loop figures are the worst over seeds 1 to 3
+  (for the drift, over four channels in each seed), so each rests on a few
+  draws and is not a statistical bound. The captures and the start outside
+  the capture range are still separate runs. The drift case streams about
+  two million beats, so the closed-loop runs are built with a stream source
+  of 2^22 beats, and like the engine's other measured cases they run on the
+  team simulator only.
 - In the gain system test the discriminator's own model check is not run,
   because its input depends on the live codes and is not in its stimulus
   file. The final positions there average +0.46 % over the 16 channels,
   above the +0.16 % lock point of the spectrum, for a reason not found. The
   worst channel ends at +1.25 %, inside the 2 % target.
-- The gain engine's testbench never resets the engine during an APB access,
-  because the sequencer waits for an access to end, so the abandoned
-  transfer of the specification is not exercised. In `gain_readout_stall`
-  the queued records of one channel arrive 8 clocks apart; spacings of two
-  and four clocks are covered by `gain_same_channel_spacing`. In
-  `gain_run_guard` the release of the held channel lands in the clock of
-  its batch end, so an acting batch right after a release is not exercised.
-- One branch of the gain register block, the last arm of its access phase
-  chain, is not reached and not excluded. The loop checker's messages print
-  the channel mask sampled in the wrong clock, although the assertions judge
-  the right one.
 
