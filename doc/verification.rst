@@ -441,6 +441,13 @@ the reset. The long runs that measure the figures of merit are kept in
        4 clocks inside an arm; stuck bits found one window after an enable
        clock, kept while off and cleared by the next one; a channel never on
      - channel enable, quiet state of an off channel
+   * - ``top_switch_off_sweep``
+     - team 1, 2; Verilator 1, 2
+     - each of the 16 channels switched off alone for 4 clocks, from 3
+       samples before its pulse to 12 samples after, one sample later on each
+       channel, so that one switch-off falls between a trigger decision's
+       sample and the decision
+     - channel enable, quiet state of an off channel
    * - ``top_sync_run_fall``
      - team 1, 2; Verilator 1, 2
      - ten rounds that arm the sync input and stop a run, each with a
@@ -627,8 +634,9 @@ rows. A full run of the table in one call has not been timed. The 102 rows of th
 simulators were not run again. On Verilator a higher limit only lets such a
 run go on past the message that ended it, so they fire there still. On the
 team simulator a run that now ends at its 100th error could end before a
-message that it used to print later, as the trigger row below shows, so their
-team results are those of the run before the limit. Of the 16 rows that had
+message that it used to print later, as the old fault of the trigger's
+in-flight row did, so their team results are those of the run before the
+limit. Of the 16 rows that had
 not fired on Verilator, 11 fire now, and the two merger rows that wrote over
 10 GB and the one that reached the time limit now end at the error limit, in
 about two minutes for both simulators, and fire.
@@ -922,6 +930,98 @@ or on both.
      - The fault reports the live count instead of the captured one. It
        survived ``analyzer_basic`` with the model check. A case in which a tap
        moves between the capture and the report is needed.
+
+Rows whose fault cannot fail their assertion
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Five rows have a fault that changes nothing their assertion can see, so they
+survive in every test. They are kept with the reason below, and each of these
+assertions has a second row with a fault that does break it, which fires on
+both simulators. ``make checker-firing`` reports the five rows as not fired.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 46 16
+
+   * - Row
+     - Assertion
+     - Why the fault cannot fail it
+     - Row that fires
+   * - f116
+     - ``trigger: no input beat to time the decision against``
+     - The fault marks the first front stage valid also in clocks without an
+       input beat, which happen only after reset and while an off channel is
+       quiet. An arm starts only on a step that had a beat with arming
+       allowed, which the fault leaves as it is, and a quiet channel has no
+       arm open, so none of these steps can be a decision. The unit test
+       sends a beat in every clock, so the row survives there. In the whole
+       block the activity checks of the trigger and the conditioner fail on
+       the fault at once, before the first channel is enabled.
+     - f358
+   * - f145
+     - ``input: stored time bits do not match the record``
+     - The fault stores the time of stage 1 instead of stage 2. A record
+       reaches stage 2 two clocks after its second beat, and stage 1 then holds
+       the first-beat time loaded up to the clock of that second beat. A first
+       beat cannot be taken in that clock, so both stages hold the same time
+       whenever a record is stored.
+     - f359
+   * - f191, f192
+     - ``gates: tap stepped at or past its trigger (taps %b)``, ``gates: tap
+       beyond trigger %0d (taps %b)``
+     - The fault drops the guard that stops a tap at its own trigger, but the
+       compare stops it there as well. ``PREDELAY`` is at least 1, so every
+       tap's threshold lies at least 64 units before the trigger's time, and
+       the latest break is never after the current trigger, so a tap at the
+       trigger is neither past its edge nor before a break.
+     - f360, f361
+   * - f202
+     - ``gates: result changed before it was taken``
+     - The fault captures a result whenever every tap has stopped, instead of
+       only once the previous result is finished. A histogram refuses an
+       increment only in the clock of a host read request, a request lasts
+       one clock, and window reads are six clocks or more apart, so a result
+       is finished at most two clocks after its capture. The taps of the next
+       trigger are all stopped at the earliest two clocks after its load,
+       which is never before that capture, so both conditions hold in the same
+       clocks. For the same reason a counted result with neither increment
+       taken in a clock never occurs in the correct design.
+     - f362
+
+To confirm these reasons, the five faults were also run with the tests that
+come closest to their conditions: f145 with ``analyzer_m2_equal_times``, f191
+with ``analyzer_m5_after_loss``, and f192 and f202 with
+``analyzer_gate_reads_backlog``, where A reads fall beside increments. All of
+these passed, the model check included. f116 with ``top_switch_off_sweep``
+failed on the activity checks only. The rows keep their own tests.
+
+The new rows use these faults. f358 stops the beats of a channel as soon as
+it is switched off, without waiting for it to drain, and
+``top_switch_off_sweep`` switches one channel off between its decision's
+sample and the decision. f359 takes the time of the next record's first beat,
+which differs in ``analyzer_m2_equal_times``, where records half a sample
+apart arrive back to back. f360 and f361 let the release after a loss also
+move the taps while the last trigger stored before the loss is current, which
+in ``analyzer_m5_after_loss`` is the trigger of the record that carries the
+loss, so its taps step past it. f362 keeps a finished result valid with both
+increments marked taken, so the next capture overwrites it.
+
+Four rows were given another fault or test because a stronger check always
+failed first. The old fault of f115 sent no trigger, so the delivery check
+failed in every clock and the run reached the error limit before a second
+decision. Its new fault keeps the arm open after a decision, so the next step
+decides again one clock later while the first trigger is still in flight. The
+history unit test writes only when its own model of the history has room, so
+no fault of the history alone makes it write over an entry there. f176 and
+f177 now run ``analyzer_history_full``, in which the input unit writes
+whenever ``full`` is low. The old fault of f193 stepped a tap by two, which
+takes it from the entry before its trigger to the next trigger and never past
+it. A step of three passes the next trigger at the first step from the entry
+before a trigger. Two more rows run new cases, f129 with
+``analyzer_drain_long_walk`` and f204 with ``analyzer_gate_reads_backlog``,
+because no earlier case ended a cycle with a counted trigger still in the gate
+engine while the histograms were idle, or read a histogram in the clock after
+a capture in which the next trigger's taps step.
 
 Cover points
 ------------
@@ -1244,6 +1344,16 @@ with seeds 1 and 2. The seeds change the random start state of the design and
      - 1,300 events, an upstream loss, an idle stretch and 900 more events,
        all within the long delay of every later trigger, with no drop
      - history and loss
+   * - ``analyzer_drain_long_walk``
+     - a preset end just after the only counted trigger, whose leave taps
+       cross a burst of 170 uncounted events while the input and the
+       histograms are idle
+     - measurement cycle
+   * - ``analyzer_gate_reads_backlog``
+     - 60 clusters of 8 events 2 samples apart, with A bins read six and
+       seven clocks apart in turn, so that reads fall in the clock after a
+       capture in which the next trigger's enter taps step
+     - gates, host reads
    * - ``analyzer_saturation``
      - a build with 4-bit bins (``BIN_WIDTH`` set from the define
        ``SLK_TB_BIN_WIDTH``, the model from the case's ``bin_width``): neutron
