@@ -641,8 +641,8 @@ not fired on Verilator, 11 fire now, and the two merger rows that wrote over
 10 GB and the one that reached the time limit now end at the error limit, in
 about two minutes for both simulators, and fire.
 
-The discriminator's checkers have 125 assertions. 116 were shown to fire on
-Verilator and 116 on the team simulator.
+The discriminator's checkers have 125 assertions. 118 were shown to fire on
+Verilator and 118 on the team simulator.
 
 .. list-table::
    :header-rows: 1
@@ -710,13 +710,13 @@ Verilator and 116 on the team simulator.
      - ``processor``
    * - ``slk_trigger_checker``
      - 16
-     - 14
-     - 14
-     - ``trigger``
+     - 16
+     - 16
+     - ``trigger``, ``top_switch_off_sweep``
    * - all
      - 125
-     - 116
-     - 116
+     - 118
+     - 118
      -
 
 The assertions below of the discriminator were not shown to fire on one
@@ -753,24 +753,12 @@ simulator or on both.
        merger can break. The channel field cannot exceed 15 at 16 channels, and
        in the whole block the event processor's checker tests the same time
        stamps first.
-   * - ``trigger: decision at %0d with a trigger still in flight``
-     - both
-     - Decisions are at least 17 clocks apart and delivery takes at most 16, so
-       a trigger still in flight at the next decision has already failed the
-       delivery check. The delivery check fails at each of the first 100
-       decisions, and the run ends at the error limit before this one. It fired
-       on the team simulator before the limit was set.
-   * - ``trigger: no input beat to time the decision against``
-     - both
-     - The unit test never pauses the input stream while samples are in the
-       trigger's front stages, so no one-line fault of the trigger makes a
-       decision without an input beat. The check guards the input side.
 
 The analyzer's checkers have 115 assertions, and the monitors of its testbench
 have 15 (6 in ``slk_tb_analyzer_axis_monitor`` and 9 in
 ``slk_tb_apb_monitor``, which the block's testbench shares). 118 of these 130
-assertions have a row, and every row was run. 109 were shown to fire on both
-simulators.
+assertions have a row, and every row was run. All 118 were shown to fire on
+both simulators.
 
 .. list-table::
    :header-rows: 1
@@ -786,19 +774,20 @@ simulators.
    * - ``slk_analyzer_top_checker``
      - 9
      - 9
-     - 8
-     - 8
+     - 9
+     - 9
      - 0
-     - ``analyzer_basic``, ``analyzer_preset_drain``, ``analyzer_registers``
+     - ``analyzer_basic``, ``analyzer_drain_long_walk``,
+       ``analyzer_preset_drain``, ``analyzer_registers``
    * - ``slk_analyzer_input_checker``
      - 20
      - 20
-     - 19
-     - 19
+     - 20
+     - 20
      - 0
      - ``analyzer_basic``, ``analyzer_framing_order``,
-       ``analyzer_history_full``, ``analyzer_m5_after_loss``,
-       ``analyzer_registers``
+       ``analyzer_history_full``, ``analyzer_m2_equal_times``,
+       ``analyzer_m5_after_loss``, ``analyzer_registers``
    * - ``slk_analyzer_registers_checker``
      - 20
      - 20
@@ -810,17 +799,18 @@ simulators.
    * - ``slk_analyzer_history_checker``
      - 17
      - 16
-     - 14
-     - 14
+     - 16
+     - 16
      - 0
      - ``analyzer_history``, ``analyzer_history_full``
    * - ``slk_analyzer_gates_checker``
      - 19
      - 19
-     - 14
-     - 14
+     - 19
+     - 19
      - 0
-     - ``analyzer_basic``, ``analyzer_m4_histogram_reads``,
+     - ``analyzer_basic``, ``analyzer_gate_reads_backlog``,
+       ``analyzer_m4_histogram_reads``, ``analyzer_m5_after_loss``,
        ``analyzer_multiplicity_255``
    * - ``slk_analyzer_rossi_checker``
      - 15
@@ -855,8 +845,8 @@ simulators.
    * - all
      - 130
      - 118
-     - 109
-     - 109
+     - 118
+     - 118
      - 0
      -
 
@@ -889,47 +879,6 @@ or on both.
      - both, not in the table
      - These check the testbench's own stream source and APB master, which no
        fault of the design can break.
-   * - ``top: DONE with %0d counted triggers, %0d gate and %0d Rossi results``
-     - both
-     - The fault (draining ends without waiting for the outstanding triggers of
-       both engines) survived ``analyzer_preset_drain``, the model check
-       included, so in that case the engines had finished whenever the input
-       and the histograms were idle. A case that ends a preset cycle with a
-       long queue in the gate engine is needed.
-   * - ``input: stored time bits do not match the record``
-     - both
-     - The fault stores the time of the record one stage behind, which differs
-       only when records arrive on back-to-back beats. ``analyzer_basic`` sends
-       none, and the run passed with the model check. A case with back-to-back
-       records is needed.
-   * - ``history: readers %b more than a history behind``, ``history: write
-       over the oldest entry readers %b still need``
-     - both
-     - The faults break the full flag, so the history's check of the full flag
-       against the positions and the unit test's own full check fail first, in
-       every clock, and the run ends at the error limit before either message.
-   * - ``gates: tap stepped at or past its trigger (taps %b)``, ``gates: tap
-       beyond trigger %0d (taps %b)``
-     - both
-     - The fault drops the guard that stops a tap at its own trigger. It
-       survived ``analyzer_basic`` with the model check. Why that case never
-       brings a stepping tap to its trigger was not studied, and a case whose
-       gate edges catch up with the trigger is needed.
-   * - ``gates: tap beyond the next trigger %0d (taps %b)``
-     - both
-     - The fault steps a tap by two entries, so it passes its own trigger
-       first, which two other assertions of the checker report, and the run
-       ends at the error limit before a tap reaches the next trigger.
-   * - ``gates: result changed before it was taken``
-     - both
-     - The fault captures the result when every tap has stopped instead of at
-       the capture strobe. It survived ``analyzer_m4_histogram_reads`` with
-       the model check. A case in which the two clocks differ is needed.
-   * - ``gates: result reported without both increments or with other counts``
-     - both
-     - The fault reports the live count instead of the captured one. It
-       survived ``analyzer_basic`` with the model check. A case in which a tap
-       moves between the capture and the report is needed.
 
 Rows whose fault cannot fail their assertion
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
