@@ -26,9 +26,13 @@ module slk_tb_analyzer_axis_monitor (
   assert property (@(posedge clk) !$isunknown(tready))
   else $error("axis: tready unknown");
 
+  // The disable condition reads rst_n after the clock edge, which leaves the last clock of
+  // a reset live. Every attempt therefore also needs rst_n as sampled, and an attempt that
+  // looks back needs the clocks it reads out of reset.
+
   // Source side, for the bus-functional model
   held_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tready |=> tvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && tvalid && !tready |=> tvalid && $stable(
       tdata
   ) && $stable(
       tlast
@@ -36,7 +40,7 @@ module slk_tb_analyzer_axis_monitor (
   else $error("axis: beat changed or withdrawn before the handshake");
 
   known_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) tvalid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && tvalid |-> !$isunknown(
       tdata
   ) && !$isunknown(
       tlast
@@ -47,7 +51,7 @@ module slk_tb_analyzer_axis_monitor (
   cover_beat_at_clock_zero :
   cover property (@(posedge clk) !rst_n ##1 rst_n && tvalid);
   cover_back_to_back :
-  cover property (@(posedge clk) disable iff (!rst_n) tvalid && tlast ##1 tvalid);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && tvalid && tlast ##1 tvalid);
   cover_reset_while_valid :
   cover property (@(posedge clk) rst_n && tvalid ##1 !rst_n);
 

@@ -22,37 +22,41 @@ module slk_tb_analyzer_cover (
 
   localparam int unsigned EVENTS = 15;
 
+  // The disable condition reads rst_n after the clock edge, which leaves the last clock of
+  // a reset live. Every attempt therefore also needs rst_n as sampled, and an attempt that
+  // looks back needs the clocks it reads out of reset.
+
   // Cover points
   cover_frame_early_last :
-  cover property (@(posedge clk) disable iff (!rst_n) frame_early_last);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && frame_early_last);
   cover_frame_missing_last :
-  cover property (@(posedge clk) disable iff (!rst_n) frame_missing_last);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && frame_missing_last);
   cover_refused_start :
-  cover property (@(posedge clk) disable iff (!rst_n) refused_start);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && refused_start);
   cover_refused_stop :
-  cover property (@(posedge clk) disable iff (!rst_n) refused_stop);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && refused_stop);
   cover_refused_clear :
-  cover property (@(posedge clk) disable iff (!rst_n) refused_clear);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && refused_clear);
   cover_refused_enable :
-  cover property (@(posedge clk) disable iff (!rst_n) refused_enable);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && refused_enable);
   cover_break :
-  cover property (@(posedge clk) disable iff (!rst_n) break_stored);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && break_stored);
   cover_anchor_move :
-  cover property (@(posedge clk) disable iff (!rst_n) anchor_moved);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && anchor_moved);
   cover_ra_bin_255 :
-  cover property (@(posedge clk) disable iff (!rst_n) ra_bin_255);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && ra_bin_255);
   cover_a_bin_255 :
-  cover property (@(posedge clk) disable iff (!rst_n) a_bin_255);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && a_bin_255);
   cover_rossi_truncated :
-  cover property (@(posedge clk) disable iff (!rst_n) rossi_truncated);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && rossi_truncated);
   cover_history_full :
-  cover property (@(posedge clk) disable iff (!rst_n) history_full);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && history_full);
   cover_ra_read_stalled :
-  cover property (@(posedge clk) disable iff (!rst_n) ra_read_stalled);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && ra_read_stalled);
   cover_a_read_stalled :
-  cover property (@(posedge clk) disable iff (!rst_n) a_read_stalled);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && a_read_stalled);
   cover_rossi_read_stalled :
-  cover property (@(posedge clk) disable iff (!rst_n) rossi_read_stalled);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && rossi_read_stalled);
 
   // Count for the end of the run
   logic [EVENTS-1:0] seen;

@@ -35,35 +35,45 @@ module slk_tb_apb_monitor #(
   assert property (@(posedge clk) !rst_n |-> !pready && !pslverr && (!RESET_DATA_ZERO || prdata == '0))
   else $error("apb: pready, pslverr or prdata set while rst_n is low");
 
+  // The disable condition reads rst_n after the clock edge, which leaves the last clock of
+  // a reset live. Every attempt therefore also needs rst_n as sampled, and an attempt that
+  // looks back needs the clocks it reads out of reset.
+
   // Ready and error only in the access phase
   ready_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n) pready |-> access)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && pready |-> access)
   else $error("apb: pready outside an access phase");
 
   error_with_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && pslverr |-> pready)
   else $error("apb: pslverr without pready");
 
   // Exactly two wait states, or four in the slow address range
   two_wait_states :
-  assert property (@(posedge clk) disable iff (!rst_n) setup && !long_access |=> !pready ##1 !pready ##1 pready)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && setup && !long_access |=> !pready ##1 !pready ##1 pready)
   else $error("apb: pready not in the third access clock");
 
   four_wait_states :
-  assert property (@(posedge clk) disable iff (!rst_n) setup && long_access |=> !pready [* 4] ##1 pready)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && setup && long_access |=> !pready [* 4] ##1 pready)
   else $error("apb: pready not in the fifth access clock");
 
   known_outputs :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(pready) && !$isunknown(pslverr))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> !$isunknown(
+      pready
+  ) && !$isunknown(
+      pslverr
+  ))
   else $error("apb: pready or pslverr unknown");
 
   known_read_data :
-  assert property (@(posedge clk) disable iff (!rst_n) pready && !pwrite |-> !$isunknown(prdata))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && pready && !pwrite |-> !$isunknown(
+      prdata
+  ))
   else $error("apb: read data unknown");
 
   // Master side, for the bus-functional model
   stable_request :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && !pready |=> psel && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && psel && !pready |=> psel && $stable(
       paddr
   ) && $stable(
       pwrite
@@ -75,22 +85,22 @@ module slk_tb_apb_monitor #(
   else $error("apb: request changed before pready");
 
   setup_then_access :
-  assert property (@(posedge clk) disable iff (!rst_n) setup |=> access)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && setup |=> access)
   else $error("apb: setup phase not followed by the access phase");
 
   // Cover points
   cover_read :
-  cover property (@(posedge clk) disable iff (!rst_n) pready && !pwrite && !pslverr);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && pready && !pwrite && !pslverr);
   cover_write :
-  cover property (@(posedge clk) disable iff (!rst_n) pready && pwrite && !pslverr);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && pready && pwrite && !pslverr);
   cover_read_error :
-  cover property (@(posedge clk) disable iff (!rst_n) pready && !pwrite && pslverr);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && pready && !pwrite && pslverr);
   cover_write_error :
-  cover property (@(posedge clk) disable iff (!rst_n) pready && pwrite && pslverr);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && pready && pwrite && pslverr);
   cover_partial_strobe :
-  cover property (@(posedge clk) disable iff (!rst_n) pready && pwrite && pstrb != 4'hF);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && pready && pwrite && pstrb != 4'hF);
   cover_back_to_back :
-  cover property (@(posedge clk) disable iff (!rst_n) pready ##1 setup);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && pready ##1 setup);
   cover_access_at_clock_zero :
   cover property (@(posedge clk) !rst_n ##1 rst_n && setup);
 

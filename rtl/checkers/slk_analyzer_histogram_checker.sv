@@ -165,56 +165,60 @@ module slk_analyzer_histogram_checker
     end
   end
 
+  // The disable condition reads rst_n after the clock edge, which leaves the last clock of
+  // a reset live. Every attempt therefore also needs rst_n as sampled, and an attempt that
+  // looks back needs the clocks it reads out of reset.
+
   // Increment handshake
   assert property (@(posedge clk) disable iff (!rst_n)
-      increment_valid && !increment_ready |=> increment_valid && $stable(
+      rst_n && increment_valid && !increment_ready |=> increment_valid && $stable(
       increment_bin
   ))
   else $error("histogram: increment withdrawn or changed while not ready");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      increment_valid |-> 32'(increment_bin) < BINS)
+      rst_n && increment_valid |-> 32'(increment_bin) < BINS)
   else $error("histogram: increment of bin %0d beyond %0d bins", increment_bin, BINS);
 
-  assert property (@(posedge clk) disable iff (!rst_n) increment_ready == !read_request)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> increment_ready == !read_request)
   else $error("histogram: ready %0d with read request %0d", increment_ready, read_request);
 
   // Host reads
-  assert property (@(posedge clk) disable iff (!rst_n) read_request |-> 32'(read_bin) < BINS)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && read_request |-> 32'(read_bin) < BINS)
   else $error("histogram: host read of bin %0d beyond %0d bins", read_bin, BINS);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      read_valid == request_delay_q[HOST_READ_LATENCY-1])
+      rst_n |-> read_valid == request_delay_q[HOST_READ_LATENCY-1])
   else
     $error(
         "histogram: read valid %0d not %0d clocks after a request", read_valid, HOST_READ_LATENCY
     );
 
-  assert property (@(posedge clk) disable iff (!rst_n) read_valid && tracking_q |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && read_valid && tracking_q |-> !$isunknown(
       read_data
   ))
   else $error("histogram: unknown read data");
 
   // Clear sweep
-  assert property (@(posedge clk) disable iff (!rst_n) clear |-> !increment_valid && idle)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && clear |-> !increment_valid && idle)
   else $error("histogram: increment offered or in flight during clear");
 
-  assert property (@(posedge clk) disable iff (!rst_n) clear |-> write_enable && write_data == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && clear |-> write_enable && write_data == '0)
   else $error("histogram: clear clock without a zero write");
 
   // Write back two clocks after each accept
   assert property (@(posedge clk) disable iff (!rst_n)
-      write_enable == (clear || accept_delay_q[WRITE_DELAY-1]))
+      rst_n |-> write_enable == (clear || accept_delay_q[WRITE_DELAY-1]))
   else $error("histogram: write %0d not two clocks after an increment", write_enable);
 
-  assert property (@(posedge clk) disable iff (!rst_n) write_enable && tracking_q |-> word_clean(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && write_enable && tracking_q |-> word_clean(
       write_data
   ))
   else $error("histogram: bits above the bin width written to word %0d", write_address);
 
   // Each increment writes its bin plus one, or the maximum, whatever the forwarding
   assert property (@(posedge clk) disable iff (!rst_n)
-      write_enable && !clear && tracking_q |-> write_address == expected_word
+      rst_n && write_enable && !clear && tracking_q |-> write_address == expected_word
       && written_value == BIN_VALUE_W'(value_delay_q[WRITE_DELAY-1]))
   else
     $error(
@@ -226,24 +230,24 @@ module slk_analyzer_histogram_checker
     );
 
   // Pipeline state
-  assert property (@(posedge clk) disable iff (!rst_n) idle == (accept_delay_q == '0))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> idle == (accept_delay_q == '0))
   else $error("histogram: idle %0d with increments in flight %b", idle, accept_delay_q);
 
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> !$isunknown(
       {increment_ready, read_valid, saturated, idle, write_enable}
   ))
   else $error("histogram: unknown control output");
 
   // Conservation: the bins grow by one per increment below saturation
   assert property (@(posedge clk) disable iff (!rst_n)
-      tracking_q |-> mirror_sum_q == expected_sum_q)
+      rst_n && tracking_q |-> mirror_sum_q == expected_sum_q)
   else
     $error(
         "histogram: bins sum to %0d, %0d increments below saturation", mirror_sum_q, expected_sum_q
     );
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      tracking_q |-> saturated == full_delay_q[SATURATED_DELAY-1])
+      rst_n && tracking_q |-> saturated == full_delay_q[SATURATED_DELAY-1])
   else $error("histogram: saturated %0d, expected %0d", saturated, full_delay_q[SATURATED_DELAY-1]);
 
 endmodule

@@ -113,60 +113,64 @@ module slk_analyzer_history_checker
     end
   end
 
+  // The disable condition reads rst_n after the clock edge, which leaves the last clock of
+  // a reset live. Every attempt therefore also needs rst_n as sampled, and an attempt that
+  // looks back needs the clocks it reads out of reset.
+
   // Known control after reset
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> !$isunknown(
       {full, read_valid, grant, write}
   ))
   else $error("history: unknown full, valid, grant or write");
 
   // Write side
-  assert property (@(posedge clk) disable iff (!rst_n) !(event_valid && full))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> !(event_valid && full))
   else $error("history: write while full");
 
-  assert property (@(posedge clk) disable iff (!rst_n) full == (enable && any_full))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> full == (enable && any_full))
   else
     $error(
         "history: full is %0d, the positions give %0d", $sampled(full), $sampled(enable && any_full)
     );
 
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({write, grant}))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> $onehot0({write, grant}))
   else
     $error(
         "history: more than one RAM access, write %0d grant %b", $sampled(write), $sampled(grant)
     );
 
-  assert property (@(posedge clk) disable iff (!rst_n) writes_q[HISTORY_PTR_W-1:0] == write_ptr)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> writes_q[HISTORY_PTR_W-1:0] == write_ptr)
   else
     $error("history: write position %0d after %0d writes", $sampled(write_ptr), $sampled(writes_q));
 
   // Reader positions
-  assert property (@(posedge clk) disable iff (!rst_n) passed_write == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> passed_write == '0)
   else $error("history: readers %b passed the write position", $sampled(passed_write));
 
-  assert property (@(posedge clk) disable iff (!rst_n) overwrite_risk == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> overwrite_risk == '0)
   else $error("history: readers %b more than a history behind", $sampled(overwrite_risk));
 
-  assert property (@(posedge clk) disable iff (!rst_n) overwrite == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> overwrite == '0)
   else $error("history: write over the oldest entry readers %b still need", $sampled(overwrite));
 
-  assert property (@(posedge clk) disable iff (!rst_n) backlog_wrong == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> backlog_wrong == '0)
   else
     $error("history: backlog of readers %b disagrees with the positions", $sampled(backlog_wrong));
 
-  assert property (@(posedge clk) disable iff (!rst_n) overflow == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> overflow == '0)
   else $error("history: prefetch of readers %b overflows or lost count", $sampled(overflow));
 
-  assert property (@(posedge clk) disable iff (!rst_n) grant_wrong == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> grant_wrong == '0)
   else $error("history: readers %b granted without space or entry", $sampled(grant_wrong));
 
   // Delivery in order, once each
-  assert property (@(posedge clk) disable iff (!rst_n) unwritten == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> unwritten == '0)
   else $error("history: readers %b popped more entries than were written", $sampled(unwritten));
 
-  assert property (@(posedge clk) disable iff (!rst_n) out_of_order == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> out_of_order == '0)
   else $error("history: readers %b popped out of order", $sampled(out_of_order));
 
-  assert property (@(posedge clk) disable iff (!rst_n) entry_wrong == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> entry_wrong == '0)
   else
     $error(
         "history: readers %b popped an entry that differs from the one written",
@@ -175,15 +179,15 @@ module slk_analyzer_history_checker
         )
     );
 
-  assert property (@(posedge clk) disable iff (!rst_n) unstable == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> unstable == '0)
   else $error("history: readers %b changed a held entry before it was taken", $sampled(unstable));
 
   // Disabled state
-  assert property (@(posedge clk) disable iff (!rst_n) !enable |-> read_valid == '0 && !full)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !enable |-> read_valid == '0 && !full)
   else $error("history: valid or full while disabled");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      !enabled_q |-> write_ptr == '0 && position_left == '0)
+      rst_n && !enabled_q |-> write_ptr == '0 && position_left == '0)
   else $error("history: positions not cleared after a disabled clock");
 
 endmodule

@@ -117,77 +117,81 @@ module slk_analyzer_input_checker
   assert property (@(posedge clk) s_axis_tready == rst_n)
   else $error("input: s_axis_tready is not rst_n");
 
+  // The disable condition reads rst_n after the clock edge, which leaves the last clock of
+  // a reset live. Every attempt therefore also needs rst_n as sampled, and an attempt that
+  // looks back needs the clocks it reads out of reset.
+
   // Framing
-  assert property (@(posedge clk) disable iff (!rst_n) frame_state != 2'd3)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> frame_state != 2'd3)
   else $error("input: illegal framing state");
 
-  assert property (@(posedge clk) disable iff (!rst_n) !(record_done && frame_error))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> !(record_done && frame_error))
   else $error("input: one beat both completes a record and breaks the framing");
 
-  assert property (@(posedge clk) disable iff (!rst_n) input_strobe.record == record_delay_q[L_COUNT-1])
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> input_strobe.record == record_delay_q[L_COUNT-1])
   else $error("input: record strobe does not match the enabled records L_COUNT clocks back");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      input_strobe.frame_error == frame_error_delay_q[L_COUNT-1])
+      rst_n |-> input_strobe.frame_error == frame_error_delay_q[L_COUNT-1])
   else
     $error(
         "input: frame error strobe does not match the enabled framing errors L_COUNT clocks back"
     );
 
   // Outcome of every selected record
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> $onehot0(
       {input_strobe.stored, input_strobe.history_drop, input_strobe.order_error}
   ))
   else $error("input: a record has more than one outcome");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      input_strobe.selected == (input_strobe.stored || input_strobe.history_drop || input_strobe.order_error))
+      rst_n |-> input_strobe.selected == (input_strobe.stored || input_strobe.history_drop || input_strobe.order_error))
   else $error("input: selected record without exactly one outcome");
 
-  assert property (@(posedge clk) disable iff (!rst_n) input_strobe.selected |-> input_strobe.record)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && input_strobe.selected |-> input_strobe.record)
   else $error("input: selected strobe without a record");
 
-  assert property (@(posedge clk) disable iff (!rst_n) input_strobe.upstream_loss |-> input_strobe.record)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && input_strobe.upstream_loss |-> input_strobe.record)
   else $error("input: upstream loss strobe without a record");
 
-  assert property (@(posedge clk) disable iff (!rst_n) input_strobe.trigger |-> input_strobe.stored)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && input_strobe.trigger |-> input_strobe.stored)
   else $error("input: trigger strobe without a stored event");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      lost == (input_strobe.upstream_loss || input_strobe.history_drop))
+      rst_n |-> lost == (input_strobe.upstream_loss || input_strobe.history_drop))
   else $error("input: lost pulse does not match the loss and drop strobes");
 
   // History writes
-  assert property (@(posedge clk) disable iff (!rst_n) event_valid |-> !event_full)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && event_valid |-> !event_full)
   else $error("input: history written while full");
 
-  assert property (@(posedge clk) disable iff (!rst_n) event_valid |-> decide_valid && decide_selected)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && event_valid |-> decide_valid && decide_selected)
   else $error("input: history written without a selected record");
 
   assert property (@(posedge clk) disable iff (!rst_n || !enable)
-      event_valid && have_last_q |-> decide_time >= last_time_q)
+      rst_n && event_valid && have_last_q |-> decide_time >= last_time_q)
   else $error("input: stored time %0d before the last stored %0d", decide_time, last_time_q);
 
-  assert property (@(posedge clk) disable iff (!rst_n) event_valid |-> event_entry.time_units == decide_time[STORED_TIME_W-1:0])
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && event_valid |-> event_entry.time_units == decide_time[STORED_TIME_W-1:0])
   else $error("input: stored time bits do not match the record");
 
   assert property (@(posedge clk) disable iff (!rst_n || !enable)
-      event_valid |-> event_entry.break_mark == (!have_last_q || gap[WIDE_W-1:BREAK_GAP_LOG2] != '0))
+      rst_n && event_valid |-> event_entry.break_mark == (!have_last_q || gap[WIDE_W-1:BREAK_GAP_LOG2] != '0))
   else $error("input: break bit %0d after a gap of %0d units", event_entry.break_mark, gap);
 
   assert property (@(posedge clk) disable iff (!rst_n || !enable)
-      event_valid |-> event_entry.counted == (running_delay_q[1] && model_warm_if_stored))
+      rst_n && event_valid |-> event_entry.counted == (running_delay_q[1] && model_warm_if_stored))
   else $error("input: counted bit %0d disagrees with RUNNING and WARM", event_entry.counted);
 
   // WARM from the fourth clock after the record
-  assert property (@(posedge clk) disable iff (!rst_n) warm == (warm_seen_q && enable))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> warm == (warm_seen_q && enable))
   else $error("input: WARM is %0d where the reference has %0d", warm, warm_seen_q && enable);
 
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(rossi_shift) <= ROSSI_SHIFT_MAX)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> 32'(rossi_shift) <= ROSSI_SHIFT_MAX)
   else $error("input: ROSSI_SHIFT above its maximum");
 
   // Draining sees every running record
-  assert property (@(posedge clk) disable iff (!rst_n) busy_delay_q[0] || busy_delay_q[1] |-> input_busy)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && (busy_delay_q[0] || busy_delay_q[1]) |-> input_busy)
   else $error("input: a running record is in the pipeline without input_busy");
 
 endmodule

@@ -86,36 +86,40 @@ module slk_analyzer_registers_checker
   assert property (@(posedge clk) !rst_n |-> !pready && !pslverr && prdata == '0 && !irq)
   else $error("registers: APB outputs or irq not low in reset");
 
-  assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable)
+  // The disable condition reads rst_n after the clock edge, which leaves the last clock of
+  // a reset live. Every attempt therefore also needs rst_n as sampled, and an attempt that
+  // looks back needs the clocks it reads out of reset.
+
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && pready |-> psel && penable)
   else $error("registers: pready outside an access phase");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      psel && penable |-> pready == (access_count_q == expected_wait))
+      rst_n && psel && penable |-> pready == (access_count_q == expected_wait))
   else $error("registers: access to 0x%04h without its fixed wait states", paddr);
 
-  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready && prdata == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && pslverr |-> pready && prdata == '0)
   else $error("registers: pslverr without pready or with data");
 
   // Histogram reads
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(read_request))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> $onehot0(read_request))
   else $error("registers: more than one histogram read requested");
 
-  assert property (@(posedge clk) disable iff (!rst_n) read_request != '0 |-> !clearing)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && read_request != '0 |-> !clearing)
   else $error("registers: histogram read requested during the sweep");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      read_valid == request_delay_q[HOST_READ_LATENCY-1])
+      rst_n |-> read_valid == request_delay_q[HOST_READ_LATENCY-1])
   else $error("registers: histogram data not %0d clocks after its request", HOST_READ_LATENCY);
 
   // Settings and cycle
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid_q) $past(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && past_valid_q && $past(
       enable
   ) |-> $stable(
       config_active
   ))
   else $error("registers: configuration changed while enabled");
 
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid_q) $changed(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && past_valid_q && $changed(
       enable
   ) |-> !$past(
       running
@@ -124,48 +128,52 @@ module slk_analyzer_registers_checker
   ))
   else $error("registers: ENABLE changed while running or draining");
 
-  assert property (@(posedge clk) disable iff (!rst_n) !(running && draining))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> !(running && draining))
   else $error("registers: running and draining together");
 
-  assert property (@(posedge clk) disable iff (!rst_n) !(running && clearing))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> !(running && clearing))
   else $error("registers: running during the sweep");
 
-  assert property (@(posedge clk) disable iff (!rst_n) running |-> enable)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && running |-> enable)
   else $error("registers: running while disabled");
 
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid_q) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && past_valid_q && $rose(
       done
   ) |-> $past(
       draining
   ) && !draining)
   else $error("registers: DONE set without the end of draining");
 
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid_q) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && past_valid_q && $rose(
       running
   ) |-> $past(
       start
   ))
   else $error("registers: RUNNING without START");
 
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid_q) $fell(running) |-> draining)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && past_valid_q && $fell(
+      running
+  ) |-> draining)
   else $error("registers: cycle ended without draining");
 
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({start, stop, clear_command}))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> $onehot0(
+      {start, stop, clear_command}
+  ))
   else $error("registers: more than one command taken in a clock");
 
   // Sweep
-  assert property (@(posedge clk) disable iff (!rst_n) clear[0] == clear[1] && clear[0] == clear[2])
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> clear[0] == clear[1] && clear[0] == clear[2])
   else $error("registers: histograms cleared apart");
 
-  assert property (@(posedge clk) disable iff (!rst_n) clearing == clear[0])
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> clearing == clear[0])
   else $error("registers: CLEARING does not follow the sweep");
 
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid_q) $fell(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && past_valid_q && $fell(
       clear[0]
   ) |-> clear_run_q == RUN_W'(CLEAR_CLOCKS))
   else $error("registers: sweep ended %0d clocks after its last CLEAR", clear_run_q);
 
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid_q) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && past_valid_q && $rose(
       clear[0]
   ) |-> $past(
       clear_command

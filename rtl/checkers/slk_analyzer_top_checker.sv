@@ -57,25 +57,29 @@ module slk_analyzer_top_checker (
   assert property (@(posedge clk) !rst_n |-> !irq)
   else $error("top: irq high in reset");
 
+  // The disable condition reads rst_n after the clock edge, which leaves the last clock of
+  // a reset live. Every attempt therefore also needs rst_n as sampled, and an attempt that
+  // looks back needs the clocks it reads out of reset.
+
   // Every result belongs to a counted trigger
-  assert property (@(posedge clk) disable iff (!rst_n) gate_done_q <= triggers_q)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> gate_done_q <= triggers_q)
   else $error("top: %0d gate results for %0d counted triggers", gate_done_q, triggers_q);
 
-  assert property (@(posedge clk) disable iff (!rst_n) rossi_done_q <= triggers_q)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> rossi_done_q <= triggers_q)
   else $error("top: %0d Rossi results for %0d counted triggers", rossi_done_q, triggers_q);
 
   // Each gate result is one increment of each histogram, each Rossi pair one increment
-  assert property (@(posedge clk) disable iff (!rst_n) ra_taken_q - gate_done_q <= 1)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> ra_taken_q - gate_done_q <= 1)
   else $error("top: %0d R+A increments for %0d gate results", ra_taken_q, gate_done_q);
 
-  assert property (@(posedge clk) disable iff (!rst_n) a_taken_q - gate_done_q <= 1)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> a_taken_q - gate_done_q <= 1)
   else $error("top: %0d A increments for %0d gate results", a_taken_q, gate_done_q);
 
-  assert property (@(posedge clk) disable iff (!rst_n) rossi_taken_q - rossi_pairs_q <= 1)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> rossi_taken_q - rossi_pairs_q <= 1)
   else $error("top: %0d Rossi increments for %0d pairs", rossi_taken_q, rossi_pairs_q);
 
   // A finished cycle has every counted trigger through both engines
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid_q) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && past_valid_q && $rose(
       done
   ) |-> triggers_q == gate_done_q && triggers_q == rossi_done_q && ra_taken_q == gate_done_q &&
       a_taken_q == gate_done_q && rossi_taken_q == rossi_pairs_q)
@@ -87,7 +91,7 @@ module slk_analyzer_top_checker (
         rossi_done_q
     );
 
-  assert property (@(posedge clk) disable iff (!rst_n) !(running && done))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> !(running && done))
   else $error("top: DONE while running");
 
 endmodule
