@@ -2300,20 +2300,31 @@ System test
 
 ``slk_tb_gain_system`` joins ``slk_top`` and ``slk_gain_top`` by the
 broadcast connection beside a readout with random back-pressure (ready
-75 % of clocks), as the analyzer's system test does. The loop closes through
-the ADC lanes. ``stim.hex`` holds each lane's baseline and noise, and
-``pulse.hex`` the pulses alone, in quarter steps. In every clock
-``slk_tb_gain_system_lanes`` adds each pulse sample times the gain that the
-channel's present ``gain_code`` gives, through the same curve and without
-an analog delay. The discriminator's commands are in ``top_cmds.txt`` and
-the engine's in ``cmds.txt``.
+75 % of clocks, with the sink's long stalls of 16 to 256 clocks), as the
+analyzer's system test does. The loop closes through the ADC lanes.
+``stim.hex`` holds each lane's baseline and noise, and ``pulse.hex`` the
+pulses alone, in quarter steps. In every clock ``slk_tb_gain_system_lanes``
+adds each pulse sample times the gain that the channel's present
+``gain_code`` gives, through the same curve and without an analog delay, and
+rounds the sum to the nearest integer. The discriminator's commands are in
+``top_cmds.txt`` and the engine's in ``cmds.txt``.
 
 ``python -m slk_model.gain.system case <folder>`` writes the case. Every
 channel draws gamma pulses from the reference spectrum, 60 to 100 clocks
 apart, with its line 10 % above (even channels) or below (odd channels) the
-amplitude that gives ``PEAK``. ``PEAK`` (24,332) is the median ``TOTAL``
-that the discriminator's model gives for clean pulses at the nominal
-amplitude with the short gates below.
+amplitude that gives ``PEAK``.
+
+``PEAK`` is calibrated on the conditions of the case, because the
+discriminator's baseline estimate takes in the slow light of earlier pulses
+and so lowers ``TOTAL`` as the rate rises. For a train of 2,000 LSB pulses
+the model puts the baseline 2.7 LSB above the lane's level at 117.3 clocks
+apart and 4.8 LSB above it at 60 to 100 clocks apart, against -0.15 LSB for
+pulses 1,000 clocks apart, which lowers ``TOTAL`` by 0.54 % from the first to
+the second. The case generator therefore runs the discriminator's channel model on
+one lane of 100,000 clocks with the case's spacing, spectrum and rounding at
+the nominal gain, and takes ``PEAK`` as the median of ``TOTAL`` over the
+drawn light among the clean pulses of the line (within two line widths).
+For seed 1 this gives 24,238 from 565 pulses.
 
 .. list-table::
    :header-rows: 1
@@ -2333,12 +2344,35 @@ amplitude with the short gates below.
      - 1,024, 32, 0
 
 The test is registered in ``make test`` as ``system_gain`` on the team
-simulator and Verilator, seed 1. It passes when the testbench passes and the
-normal gain check passes on the engine's logs. The discriminator's own
-check is not run, because its input depends on the codes and is not in
-``stim.hex``. ``make measure-gain_system`` prints the final position of
-every channel's line from its last code and requires every channel to end
-within 2 % of ``PEAK``.
+simulator and Verilator, seed 1. It passes when the testbench passes and two
+checks pass on the run folder.
+
+- ``python -m slk_model.gain.check`` runs the engine's model on the beats the
+  engine took and compares its codes, strobes, reads and counters.
+- ``python -m slk_model.gain.system_check`` checks the discriminator. Its
+  input depends on the live codes, so the lanes write ``lanes.txt`` with
+  every change of a lane's code (the line from which it holds and the exact
+  bits of its gain) and, at the end, per lane the count of driven lines, the
+  sum of the driven words and the sum of each word times its line number
+  plus one, both modulo 2^64. The check rebuilds the driven samples from
+  ``stim.hex``, ``pulse.hex`` and the log with the lanes' arithmetic, fails
+  unless both sums of every lane match, and then runs the discriminator's
+  model and checker (``slk_model.check``) with ``top_cmds.txt`` on the
+  rebuilt input.
+
+At this rate the readout's long stalls can fill a channel's record queue, so
+the discriminator's checker treats the run as stalled. Every record that the
+model gives and the readout did not take must then have been dropped behind
+a full queue of 8 earlier records of its channel, the next record of the
+channel must carry ``AFTER_LOSS``, no other record may carry it, and the
+``DROPPED`` reads must agree. Every other field of every record is compared
+exactly.
+
+``make measure-gain_system`` prints the final position of every channel's
+line from its last code, their average and spread beside the spectrum's lock
+point, and the result of the discriminator's check. It requires every
+channel to end within 2 % of ``PEAK`` and the discriminator's records to
+match.
 
 .. list-table::
    :header-rows: 1
@@ -2349,20 +2383,34 @@ within 2 % of ``PEAK``.
      - Target of make
    * - final peak position, every channel from 10 % off
      - within 2 %
-     - worst +1.25 % (channel 13), 20 to 26 batches per channel
+     - worst -1.02 % (channel 2), average +0.02 %, 0.57 % rms, 20 to 26
+       batches per channel
      - ``measure-gain_system``
    * - model check on the engine's logs
      - no mismatch
      - 0 on the team simulator and Verilator
      - ``make test T=system_gain``
+   * - discriminator's records against its model on the driven input
+     - no mismatch
+     - 0 on both simulators. The team simulator's readout took 38,662 of
+       the model's 38,792 records, and the 130 dropped were checked as
+       above. Verilator's took all 38,792.
+     - ``make test T=system_gain``
 
-The run covers 202,697 clocks, with 38,662 records reaching the engine on the
-team simulator (38,792 on Verilator, whose back-pressure is drawn
-differently) and 372 batches. It takes under a minute on either simulator.
-The final positions average +0.46 % over the 16 channels, above the
-+0.16 % lock point of the spectrum. A batch of 32 records leaves 0.5 % rms
-per channel, so a wider loop gain (150 was tried first, worst +1.56 %)
-brings the worst channel too close to the target.
+The run covers 202,697 clocks and 376 batches on either simulator. The
+simulation takes under a minute on either simulator, the engine's check a
+few seconds and the discriminator's check about a minute. The spectrum's
+lock point is +0.16 %. A batch of 32 records leaves about 0.5 % rms per
+channel, so the average of 16 final positions carries a standard error
+near 0.14 %. Averaged over the last 60,000 clocks
+of the run the positions come to +0.17 % on the team simulator and +0.21 %
+on Verilator. Before ``PEAK`` was calibrated at the case's rate it was taken
+from fixed 2,000 LSB pulses 117.3 clocks apart (24,332). The line then gave
+a ``TOTAL`` 0.40 % below ``PEAK`` in the run (24,235 over 12,468 clean line
+records after clock 60,000), so the loop held it 0.40 % high. The final
+positions averaged +0.46 % on the team simulator and +0.48 % on Verilator,
+and +0.49 % over the last 60,000 clocks on Verilator. A wider loop gain
+(150 was tried first) brings the worst channel too close to the target.
 
 Proofs
 ~~~~~~

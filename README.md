@@ -222,7 +222,8 @@ the test plan):
 | Capture from +10 % on the four drift channels, seeds 1 to 3 | within 1 % after at most 9 batches (8 or 9 on each of the 12 channels) | within 30 batches | `make measure-gain_drift` |
 | 5 % drift over 100 batches after a capture from +10 %, up on channels 0 and 10, down on 5 and 15, seeds 1 to 3 | worst 0.72 %, rms at most 0.339 % over the 12 channels (seeds 1, 2, 3: worst 0.60 %, 0.72 %, 0.57 %, rms 0.320 %, 0.339 %, 0.292 %), `NO_PEAK` never set | within 1 %, rms at most 0.5 % | `make measure-gain_drift` |
 | Start at +20 %, outside the capture range, seeds 1 to 3 | run guard at batch 32 in each seed with the line at +29.8 %, +30.7 % and +30.5 %, `NO_PEAK` and `LOST` set, codes 0x803a, 0x803f and 0x803e held, none at a limit | `NO_PEAK` and `LOST`, code held off its limits | `make measure-gain_lost` |
-| System: discriminator and engine, the loop closed through the ADC lanes, every channel 10 % off | worst channel +1.25 % at the end | within 2 % | `make measure-gain_system` |
+| System: discriminator and engine, the loop closed through the ADC lanes, every channel 10 % off | worst channel -1.02 % at the end, average +0.02 % (lock point of the spectrum +0.16 %) | within 2 % | `make measure-gain_system` |
+| System: the discriminator's records against its model on the input the lanes drove | 0 mismatches on both simulators, 38,662 of 38,792 records taken and 130 dropped under the readout's stalls on the team simulator | bit-exact | `make test T=system_gain` |
 | Host access under full traffic | 2 wait states on all 19,999 accesses | the specification's 2 | `make measure-gain_host` |
 
 Verification figures:
@@ -389,9 +390,10 @@ buffers that repair added.
   two million beats, so the closed-loop runs are built with a stream source
   of 2^22 beats, and like the engine's other measured cases they run on the
   team simulator only.
-- In the gain system test the discriminator's own model check is not run,
-  because its input depends on the live codes and is not in its stimulus
-  file. The final positions there average +0.46 % over the 16 channels,
-  above the +0.16 % lock point of the spectrum, for a reason not found. The
-  worst channel ends at +1.25 %, inside the 2 % target.
+- In the gain system test the discriminator's checker treats the run as
+  stalled, because the readout's long random stalls drop records at this
+  rate on some draws (130 of 38,792 on the team simulator, none on
+  Verilator). A missing record is then checked against a full queue,
+  `AFTER_LOSS` and `DROPPED`, and `AFTER_LOSS` is judged by those rules
+  instead of field by field. The test's figures come from seed 1 only.
 
