@@ -25,9 +25,13 @@ module slk_tb_axis_monitor (
   assert property (@(posedge clk) !rst_n ##1 rst_n |-> !tvalid)
   else $error("axis: tvalid in the first clock after reset");
 
+  // The disable condition reads rst_n after the clock edge, which leaves the last clock of
+  // a reset live. Every attempt therefore also needs rst_n as sampled, and an attempt that
+  // looks back needs the clocks it reads out of reset.
+
   // Beats hold under back-pressure
   held_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tready |=> tvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && tvalid && !tready |=> tvalid && $stable(
       tdata
   ) && $stable(
       tlast
@@ -35,15 +39,15 @@ module slk_tb_axis_monitor (
   else $error("axis: beat changed or withdrawn before the handshake");
 
   last_on_second_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) tvalid |-> tlast == beat_odd)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && tvalid |-> tlast == beat_odd)
   else $error("axis: tlast not on the second beat of a record");
 
   known_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(tvalid))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> !$isunknown(tvalid))
   else $error("axis: tvalid unknown");
 
   known_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) tvalid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && tvalid |-> !$isunknown(
       tdata
   ) && !$isunknown(
       tlast
@@ -52,15 +56,15 @@ module slk_tb_axis_monitor (
 
   // Cover points
   cover_record :
-  cover property (@(posedge clk) disable iff (!rst_n) tvalid && tready && tlast);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && tvalid && tready && tlast);
   cover_stalled_beat :
-  cover property (@(posedge clk) disable iff (!rst_n) tvalid && !tready);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && tvalid && !tready);
   cover_stalled_last :
-  cover property (@(posedge clk) disable iff (!rst_n) tvalid && !tready && tlast);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && tvalid && !tready && tlast);
   cover_long_stall :
-  cover property (@(posedge clk) disable iff (!rst_n) (tvalid && !tready) [* 64]);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && (tvalid && !tready) [* 64]);
   cover_back_to_back :
-  cover property (@(posedge clk) disable iff (!rst_n) tvalid && tready && tlast ##1 tvalid && tready);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && tvalid && tready && tlast ##1 tvalid && tready);
   cover_reset_while_valid :
   cover property (@(posedge clk) rst_n && tvalid ##1 !rst_n);
 

@@ -21,19 +21,27 @@ module slk_baseline_checker
     input logic                   settled
 );
 
+  // The disable condition reads rst_n after the clock edge, which leaves the last clock of
+  // a reset live. Every attempt therefore also needs rst_n as sampled, and an attempt that
+  // looks back needs the clocks it reads out of reset.
+
   // Two clocks per update, so evaluated samples never overlap
-  assert property (@(posedge clk) disable iff (!rst_n) !(one_evaluate && two_evaluate))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> !(one_evaluate && two_evaluate))
   else $error("baseline: evaluated samples one clock apart");
 
   // State moves only on evaluated samples, and only as the sample allows
-  assert property (@(posedge clk) disable iff (!rst_n) baseline != $past(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && $past(
+      rst_n
+  ) && baseline != $past(
       baseline
   ) |-> $past(
       two_evaluate && (two_seed || (!two_busy && two_inside))
   ))
   else $error("baseline: baseline changed without an evaluated quiet sample");
 
-  assert property (@(posedge clk) disable iff (!rst_n) accumulator != $past(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && $past(
+      rst_n
+  ) && accumulator != $past(
       accumulator
   ) |-> $past(
       two_evaluate && !two_seed && !two_busy && two_inside
@@ -42,25 +50,29 @@ module slk_baseline_checker
   )))
   else $error("baseline: noise changed without an evaluated quiet sample or an enable seed");
 
-  assert property (@(posedge clk) disable iff (!rst_n) two_noise_clear |-> two_seed)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && two_noise_clear |-> two_seed)
   else $error("baseline: noise clear outside a seed");
 
-  assert property (@(posedge clk) disable iff (!rst_n) excursion != $past(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && $past(
+      rst_n
+  ) && (excursion != $past(
       excursion
   ) || run != $past(
       run
   ) || settle != $past(
       settle
-  ) |-> $past(
+  )) |-> $past(
       two_evaluate && (two_seed || !two_busy)
   ))
   else $error("baseline: timers moved on a busy or odd sample");
 
   // Counter bounds
-  assert property (@(posedge clk) disable iff (!rst_n) run <= RUN_W'(IN_WINDOW_RUN))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> run <= RUN_W'(IN_WINDOW_RUN))
   else $error("baseline: in-window run %0d past its limit", run);
 
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && $past(
+      rst_n
+  ) && $past(
       two_evaluate && two_seed
   ) |-> baseline[BASE_FRAC_W-1:0] == '0 && settle == '0 && excursion == '0 && run == '0 && !settled)
   else $error("baseline: seed left state behind");

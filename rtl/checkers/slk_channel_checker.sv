@@ -53,9 +53,13 @@ module slk_channel_checker
 
   assign moving = mark_valid || trigger_valid || ram_enable != '0 || strobe != '0;
 
+  // The disable condition reads rst_n after the clock edge, which leaves the last clock of
+  // a reset live. Every attempt therefore also needs rst_n as sampled, and an attempt that
+  // looks back needs the clocks it reads out of reset.
+
   // An off channel with nothing in flight holds still
   assert property (@(posedge clk) disable iff (!rst_n)
-      stopped_q >= COUNT_W'(SETTLE_CLOCKS) |-> !moving)
+      rst_n && stopped_q >= COUNT_W'(SETTLE_CLOCKS) |-> !moving)
   else
     $error(
         "channel: off and idle for %0d clocks, yet mark %0d, trigger %0d, RAM enables %b, strobes %b",
@@ -67,7 +71,7 @@ module slk_channel_checker
     );
 
   // An off channel drains within the bound
-  assert property (@(posedge clk) disable iff (!rst_n) off_q == COUNT_MAX |-> quiet)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && off_q == COUNT_MAX |-> quiet)
   else $error("channel: still busy %0d clocks after it was switched off", DRAIN_CLOCKS);
 
 endmodule

@@ -81,30 +81,34 @@ module slk_counters_checker #(
     end
   end
 
+  // The disable condition reads rst_n after the clock edge, which leaves the last clock of
+  // a reset live. Every attempt therefore also needs rst_n as sampled, and an attempt that
+  // looks back needs the clocks it reads out of reset.
+
   // Check the event counters
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid_q)
-      clear_q |-> event_lost == '0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && past_valid_q && clear_q |-> event_lost == '0)
   else $error("counters: event counters %b lost a count in a clear", event_lost);
 
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid_q)
-      snapshot_q |-> event_stale == '0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && past_valid_q && snapshot_q |-> event_stale == '0)
   else $error("counters: event counter snapshots %b are not the old count", event_stale);
 
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid_q)
-      !clear_q |-> event_miscounted == '0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && past_valid_q && !clear_q |-> event_miscounted == '0)
   else $error("counters: event counters %b miscounted", event_miscounted);
 
   // Check the time counters
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid_q)
-      clear_q |-> time_lost == '0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && past_valid_q && clear_q |-> time_lost == '0)
   else $error("counters: time counters %b lost a count in a clear", time_lost);
 
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid_q)
-      snapshot_q |-> time_stale == '0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && past_valid_q && snapshot_q |-> time_stale == '0)
   else $error("counters: time counter snapshots %b are not the old count", time_stale);
 
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid_q)
-      !clear_q |-> time_miscounted == '0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && past_valid_q && !clear_q |-> time_miscounted == '0)
   else $error("counters: time counters %b miscounted", time_miscounted);
 
 endmodule

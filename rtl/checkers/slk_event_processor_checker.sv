@@ -34,20 +34,24 @@ module slk_event_processor_checker
     assign ready[channel] = events[channel].ready;
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) ready == grant)
+  // The disable condition reads rst_n after the clock edge, which leaves the last clock of
+  // a reset live. Every attempt therefore also needs rst_n as sampled, and an attempt that
+  // looks back needs the clocks it reads out of reset.
+
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> ready == grant)
   else $error("event processor: ready %b differs from grant %b", ready, grant);
 
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> $onehot0(grant))
   else $error("event processor: grants %b in one clock", grant);
 
-  assert property (@(posedge clk) disable iff (!rst_n) (grant & ~request) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> (grant & ~request) == '0)
   else $error("event processor: grant %b without a request %b", grant, request);
 
-  assert property (@(posedge clk) disable iff (!rst_n) granted == (request != '0))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> granted == (request != '0))
   else $error("event processor: requests %b left without a grant", request);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      granted |-> grant[grant_index] && int'(grant_index) < NUM_CHANNELS)
+      rst_n && granted |-> grant[grant_index] && int'(grant_index) < NUM_CHANNELS)
   else $error("event processor: grant index %0d does not match grant %b", grant_index, grant);
 
   // Count the clocks each channel waits
@@ -75,7 +79,7 @@ module slk_event_processor_checker
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) (request & overdue) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> (request & overdue) == '0)
   else
     $error(
         "event processor: channels %b waited %0d clocks or more", request & overdue, NUM_CHANNELS
@@ -116,7 +120,7 @@ module slk_event_processor_checker
     expected_ts_q <= {expected_ts_q[LATENCY-2:0], expected_ts};
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) record_valid == accepted_q[LATENCY-1])
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> record_valid == accepted_q[LATENCY-1])
   else
     $error(
         "event processor: record valid %b, event accepted %0d clocks ago %b",
@@ -125,11 +129,13 @@ module slk_event_processor_checker
         accepted_q[LATENCY-1]
     );
 
-  assert property (@(posedge clk) disable iff (!rst_n) record_valid |-> !$isunknown(record))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && record_valid |-> !$isunknown(
+      record
+  ))
   else $error("event processor: record with unknown fields");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      record_valid |-> record.channel == channel_q[LATENCY-1]
+      rst_n && record_valid |-> record.channel == channel_q[LATENCY-1]
           && record.stamp.frac == event_q[LATENCY-1].stamp.frac
           && record.short_sum == event_q[LATENCY-1].short_sum
           && record.tail_sum == event_q[LATENCY-1].tail_sum
@@ -141,7 +147,7 @@ module slk_event_processor_checker
 
   // Check the rebuilt time stamp
   assert property (@(posedge clk) disable iff (!rst_n)
-      record_valid |-> record.stamp.ts == expected_ts_q[LATENCY-1])
+      rst_n && record_valid |-> record.stamp.ts == expected_ts_q[LATENCY-1])
   else
     $error(
         "event processor: time stamp %0h of channel %0d, expected %0h",
@@ -153,11 +159,11 @@ module slk_event_processor_checker
   // An age of 2^16 clocks would alias to a young event. Every record reaches the merger below
   // L_REL, so an age at or above it means the channels have changed.
   assert property (@(posedge clk) disable iff (!rst_n)
-      rebuild_valid |-> rebuild_age < TICK_W'(L_REL))
+      rst_n && rebuild_valid |-> rebuild_age < TICK_W'(L_REL))
   else $error("event processor: event %0d clocks old at the time-stamp rebuild", rebuild_age);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      record_valid |-> (record.flags | FLAG_W'(1 << FLAG_RATIO_INVALID))
+      rst_n && record_valid |-> (record.flags | FLAG_W'(1 << FLAG_RATIO_INVALID))
           == (event_q[LATENCY-1].flags | FLAG_W'(1 << FLAG_RATIO_INVALID)))
   else
     $error(
@@ -167,7 +173,7 @@ module slk_event_processor_checker
         event_q[LATENCY-1].flags
     );
 
-  assert property (@(posedge clk) disable iff (!rst_n) (accepted_q != '0) |-> busy)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && (accepted_q != '0) |-> busy)
   else $error("event processor: not busy with events inside");
 
   // Ratio against tail / total, within the midpoint error of the reciprocal
@@ -188,17 +194,17 @@ module slk_event_processor_checker
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      record_valid && (total <= 0 || tail < 0)
+      rst_n && record_valid && (total <= 0 || tail < 0)
           |-> record.ratio == '0 && record.flags[FLAG_RATIO_INVALID]
           && record.class_code == CLASS_INVALID)
   else $error("event processor: undefined ratio not reported as invalid");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      record_valid && total > 0 && tail >= total |-> record.ratio == '1)
+      rst_n && record_valid && total > 0 && tail >= total |-> record.ratio == '1)
   else $error("event processor: tail at or above total gave ratio %h", record.ratio);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      record_valid && ratio_defined |-> scaled_ratio <= scaled_tail + tolerance
+      rst_n && record_valid && ratio_defined |-> scaled_ratio <= scaled_tail + tolerance
           && (record.ratio == '1 || scaled_ratio >= scaled_tail - tolerance))
   else
     $error(
@@ -209,7 +215,7 @@ module slk_event_processor_checker
     );
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      record_valid && (total <= 0) |-> record.bin == '0)
+      rst_n && record_valid && (total <= 0) |-> record.bin == '0)
   else $error("event processor: bin %0d for a total at or below zero", record.bin);
 
 endmodule

@@ -70,25 +70,29 @@ module slk_integrator_checker
     end
   end
 
+  // The disable condition reads rst_n after the clock edge, which leaves the last clock of
+  // a reset live. Every attempt therefore also needs rst_n as sampled, and an attempt that
+  // looks back needs the clocks it reads out of reset.
+
   // Queue bounds
-  assert property (@(posedge clk) disable iff (!rst_n) held <= POINTER_W'(SLOTS))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> held <= POINTER_W'(SLOTS))
   else $error("slk_integrator: %0d events held", held);
 
-  assert property (@(posedge clk) disable iff (!rst_n) queue_full == (held == POINTER_W'(SLOTS)))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> queue_full == (held == POINTER_W'(SLOTS)))
   else $error("slk_integrator: queue_full disagrees with the held count");
 
-  assert property (@(posedge clk) disable iff (!rst_n) lost == (trigger_valid && queue_full))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> lost == (trigger_valid && queue_full))
   else $error("slk_integrator: trigger lost while the queue has room");
 
-  assert property (@(posedge clk) disable iff (!rst_n) ring_count == held)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> ring_count == held)
   else $error("slk_integrator: %0d events held, %0d accepted and not sent", held, ring_count);
 
   // Events leave once each and in trigger order
-  assert property (@(posedge clk) disable iff (!rst_n) release_event |-> ring_count != '0)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && release_event |-> ring_count != '0)
   else $error("slk_integrator: event sent with nothing held");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      release_event |-> events_payload.stamp == stamp_ring_q[ring_read_q])
+      rst_n && release_event |-> events_payload.stamp == stamp_ring_q[ring_read_q])
   else
     $error(
         "slk_integrator: event stamp %0h out of trigger order, expected %0h",
@@ -98,41 +102,41 @@ module slk_integrator_checker
 
   // Output handshake
   assert property (@(posedge clk) disable iff (!rst_n)
-      events_valid && !events_ready |=> events_valid && $stable(
+      rst_n && events_valid && !events_ready |=> events_valid && $stable(
       events_payload
   ))
   else $error("slk_integrator: event changed or withdrawn while not taken");
 
   // Delay line access
-  assert property (@(posedge clk) disable iff (!rst_n) !(read_valid && bank_writing[read_bank]))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> !(read_valid && bank_writing[read_bank]))
   else $error("slk_integrator: read of bank %0d while it is written", read_bank);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      engine_start |-> candidate_distance < slk_tick_t'(DL_DEPTH - READ_WINDOW))
+      rst_n && engine_start |-> candidate_distance < slk_tick_t'(DL_DEPTH - READ_WINDOW))
   else $error("slk_integrator: gate start %0d samples old at close", candidate_distance);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      engine_done |-> read_count_q == READ_COUNT_W'(READS))
+      rst_n && engine_done |-> read_count_q == READ_COUNT_W'(READS))
   else $error("slk_integrator: %0d delay-line reads for one event", read_count_q);
 
   // Saturated sums sit at a limit
   assert property (@(posedge clk) disable iff (!rst_n)
-      events_valid && events_payload.flags[FLAG_SAT_SHORT]
+      rst_n && events_valid && events_payload.flags[FLAG_SAT_SHORT]
       |-> events_payload.short_sum inside {SUM_MAX, SUM_MIN})
   else $error("slk_integrator: short sum flagged saturated inside its range");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      events_valid && events_payload.flags[FLAG_SAT_TAIL]
+      rst_n && events_valid && events_payload.flags[FLAG_SAT_TAIL]
       |-> events_payload.tail_sum inside {SUM_MAX, SUM_MIN})
   else $error("slk_integrator: tail sum flagged saturated inside its range");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      events_valid && events_payload.flags[FLAG_SAT_TOTAL]
+      rst_n && events_valid && events_payload.flags[FLAG_SAT_TOTAL]
       |-> events_payload.total_sum inside {SUM_MAX, SUM_MIN})
   else $error("slk_integrator: total sum flagged saturated inside its range");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      events_valid |-> events_payload.flags[FLAG_RATIO_INVALID] == 1'b0
+      rst_n && events_valid |-> events_payload.flags[FLAG_RATIO_INVALID] == 1'b0
       && events_payload.flags[FLAG_W-1:FLAG_AFTER_LOSS+1] == '0)
   else $error("slk_integrator: flag %0h set that the channel never sets", events_payload.flags);
 

@@ -163,17 +163,21 @@ module slk_merger_checker
     end
   end
 
+  // The disable condition reads rst_n after the clock edge, which leaves the last clock of
+  // a reset live. Every attempt therefore also needs rst_n as sampled, and an attempt that
+  // looks back needs the clocks it reads out of reset.
+
   // Source guarantees on the input
   assert property (@(posedge clk) disable iff (!rst_n)
-      record_valid |-> {1'b0, record_channel} < (CHANNEL_W + 1)'(NUM_CHANNELS))
+      rst_n && record_valid |-> {1'b0, record_channel} < (CHANNEL_W + 1)'(NUM_CHANNELS))
   else $error("merger input: channel %0d out of range", record_channel);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      record_valid |-> arrival_age < TIME_WIDTH'(L_RELEASE))
+      rst_n && record_valid |-> arrival_age < TIME_WIDTH'(L_RELEASE))
   else $error("merger input: record age %0d not below the release latency", arrival_age);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      record_valid && arrived_q[arrival_channel[CHANNEL_INDEX_W-1:0]]
+      rst_n && record_valid && arrived_q[arrival_channel[CHANNEL_INDEX_W-1:0]]
       |-> (arrival_ts - arrival_ts_q[arrival_channel[CHANNEL_INDEX_W-1:0]]) >= TIME_WIDTH'(MIN_SPACING)
       && !key_before(
       arrival_ts, '0, '0, arrival_ts_q[arrival_channel[CHANNEL_INDEX_W-1:0]], '0, '0
@@ -191,7 +195,7 @@ module slk_merger_checker
   else $error("merger: TVALID in reset or in the first clock after it");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
+      rst_n && m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
       m_axis_tdata
   ) && $stable(
       m_axis_tlast
@@ -199,11 +203,12 @@ module slk_merger_checker
   else $error("merger: output changed while TREADY was low");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axis_tvalid |-> m_axis_tlast == second_beat_q)
+      rst_n && m_axis_tvalid |-> m_axis_tlast == second_beat_q)
   else $error("merger: TLAST not on the second beat");
 
   // Output order
-  assert property (@(posedge clk) disable iff (!rst_n) first_beat && last_valid_q |-> !key_before(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && first_beat && last_valid_q |-> !key_before(
       beat_ts, beat_frac, beat_channel, last_ts_q, last_frac_q, last_channel_q
   ))
   else
@@ -218,13 +223,14 @@ module slk_merger_checker
     );
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      first_beat && sent_any_q[beat_channel[CHANNEL_INDEX_W-1:0]]
+      rst_n && first_beat && sent_any_q[beat_channel[CHANNEL_INDEX_W-1:0]]
       |-> key_before(
       sent_ts_q[beat_channel[CHANNEL_INDEX_W-1:0]], '0, '0, beat_ts, '0, '0
   ))
   else $error("merger: channel %0d left out of arrival order", beat_channel);
 
-  assert property (@(posedge clk) disable iff (!rst_n) first_beat |-> releasable(now, beat_ts))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && first_beat |-> releasable(now, beat_ts))
   else $error("merger: record sent at age %0d", now - beat_ts);
 
   // Selection: eligibility is the release rule on the head two clocks back,
@@ -251,23 +257,24 @@ module slk_merger_checker
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      pick_valid |-> count[pick_channel] != '0 && releasable(
+      rst_n && pick_valid |-> count[pick_channel] != '0 && releasable(
       past[4], head_ts[pick_channel]
   ) && pick_smallest)
   else $error("merger: pick of channel %0d is not the smallest releasable head", pick_channel);
 
   // Conservation
-  assert property (@(posedge clk) disable iff (!rst_n) accepted_q - sent_q == held)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> accepted_q - sent_q == held)
   else $error("merger: %0d accepted, %0d sent, %0d held", accepted_q, sent_q, held);
 
-  assert property (@(posedge clk) disable iff (!rst_n) !(accept && !record_valid))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> !(accept && !record_valid))
   else $error("merger: accepted without an arrival");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      drop_valid == drop_expected_q && (!drop_valid || drop_channel == drop_expected_channel_q))
+      rst_n
+      |-> drop_valid == drop_expected_q && (!drop_valid || drop_channel == drop_expected_channel_q))
   else $error("merger: drop report does not match the refused arrival");
 
-  assert property (@(posedge clk) disable iff (!rst_n) empty == (held == '0))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> empty == (held == '0))
   else $error("merger: empty is %0d with %0d records held", empty, held);
 
   // Mark the queues that break each rule
@@ -292,35 +299,36 @@ module slk_merger_checker
   end
 
   // Queue bounds
-  assert property (@(posedge clk) disable iff (!rst_n) queue_overflow == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> queue_overflow == '0)
   else $error("merger: queues %b overflow", queue_overflow);
 
-  assert property (@(posedge clk) disable iff (!rst_n) queue_underflow == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> queue_underflow == '0)
   else $error("merger: queues %b underflow", queue_underflow);
 
-  assert property (@(posedge clk) disable iff (!rst_n) queue_filled_past == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> queue_filled_past == '0)
   else $error("merger: record accepted into full queues %b", queue_filled_past);
 
-  assert property (@(posedge clk) disable iff (!rst_n) queue_pointers_off == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> queue_pointers_off == '0)
   else $error("merger: queues %b pointers disagree with their counts", queue_pointers_off);
 
-  assert property (@(posedge clk) disable iff (!rst_n) queue_eligible_off == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> queue_eligible_off == '0)
   else $error("merger: queues %b eligibility is not the release rule", queue_eligible_off);
 
-  assert property (@(posedge clk) disable iff (!rst_n) out_count <= OUT_COUNT_W'(2))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> out_count <= OUT_COUNT_W'(2))
   else $error("merger: output stage overflow");
 
-  assert property (@(posedge clk) disable iff (!rst_n) out_count != '0 || !beat)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> out_count != '0 || !beat)
   else $error("merger: second beat pending with an empty output stage");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_read |-> out_count < OUT_COUNT_W'(2) || (sent_valid && m_axis_tlast))
+      rst_n && out_read |-> out_count < OUT_COUNT_W'(2) || (sent_valid && m_axis_tlast))
   else $error("merger: record read into a full output stage");
 
-  assert property (@(posedge clk) disable iff (!rst_n) !(pop && refill_pending))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> !(pop && refill_pending))
   else $error("merger: record read and key refill in the same clock");
 
-  assert property (@(posedge clk) disable iff (!rst_n) sent_valid |-> sent_channel == last_channel_q)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && sent_valid |-> sent_channel == last_channel_q)
   else
     $error(
         "merger: sent report names channel %0d, first beat had %0d", sent_channel, last_channel_q

@@ -29,8 +29,14 @@ module slk_pileup_checker
 
   assign span = three_tick_q - mark_onset;
 
+  // The disable condition reads rst_n after the clock edge, which leaves the last clock of
+  // a reset live. Every attempt therefore also needs rst_n as sampled, and an attempt that
+  // looks back needs the clocks it reads out of reset.
+
   // Input beats in tick order
-  assert property (@(posedge clk) disable iff (!rst_n) sample_valid && $past(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && $past(
+      rst_n
+  ) && sample_valid && $past(
       sample_valid
   ) |-> sample_tick == $past(
       sample_tick
@@ -38,25 +44,35 @@ module slk_pileup_checker
   else $error("pileup: sample tick %0d follows %0d", sample_tick, $past(sample_tick));
 
   // A mark never lies after the sample that completes it, and never far before it
-  assert property (@(posedge clk) disable iff (!rst_n) mark_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && mark_valid |-> $past(
+      rst_n
+  ) && $past(
       three_valid
   ) && span <= TICK_W'(MARK_SPAN_MAX))
   else
     $error("pileup: mark onset %0d is %0d samples before tick %0d", mark_onset, span, three_tick_q);
 
-  assert property (@(posedge clk) disable iff (!rst_n) mark_valid |-> !$past(three_warmup))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && mark_valid |-> $past(
+      rst_n
+  ) && !$past(
+      three_warmup
+  ))
   else $error("pileup: mark during warm-up");
 
-  assert property (@(posedge clk) disable iff (!rst_n) mark_valid |=> !mark_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && mark_valid |=> !mark_valid)
   else $error("pileup: marks on consecutive samples");
 
   // Warm-up holds the detector in IDLE, and the tail lobe follows a fall
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && $past(
+      rst_n
+  ) && $past(
       three_valid && three_warmup
   ) |-> state == IDLE)
   else $error("pileup: detector left IDLE during warm-up");
 
-  assert property (@(posedge clk) disable iff (!rst_n) state == TAIL && $past(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && $past(
+      rst_n
+  ) && state == TAIL && $past(
       state
   ) != TAIL |-> $past(
       state

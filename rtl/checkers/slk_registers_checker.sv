@@ -43,22 +43,26 @@ module slk_registers_checker #(
   assert property (@(posedge clk) !rst_n |-> !pready && !pslverr && prdata == '0)
   else $error("registers: APB outputs not low in reset");
 
-  assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable)
+  // The disable condition reads rst_n after the clock edge, which leaves the last clock of
+  // a reset live. Every attempt therefore also needs rst_n as sampled, and an attempt that
+  // looks back needs the clocks it reads out of reset.
+
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && pready |-> psel && penable)
   else $error("registers: pready outside an access phase");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      psel && penable |-> pready == (access_count_q == 2'(WAIT_STATES)))
+      rst_n && psel && penable |-> pready == (access_count_q == 2'(WAIT_STATES)))
   else $error("registers: access phase without exactly %0d wait states", WAIT_STATES);
 
-  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && pslverr |-> pready)
   else $error("registers: pslverr without pready");
 
-  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> prdata == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && pslverr |-> prdata == '0)
   else $error("registers: failed access returns data");
 
   // Check the apply copy of every channel
   assert property (@(posedge clk) disable iff (!rst_n)
-      (apply_copy & ~(apply_pending & channel_idle)) == '0)
+      rst_n |-> (apply_copy & ~(apply_pending & channel_idle)) == '0)
   else
     $error(
         "registers: channels %b copied without a pending, idle channel",
@@ -66,21 +70,21 @@ module slk_registers_checker #(
     );
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      (apply_pending & channel_idle & ~apply_copy) == '0)
+      rst_n |-> (apply_pending & channel_idle & ~apply_copy) == '0)
   else
     $error(
         "registers: channels %b idle with apply pending but no copy",
         apply_pending & channel_idle & ~apply_copy
     );
 
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid_q) applied == copy_q)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && past_valid_q |-> applied == copy_q)
   else
     $error(
         "registers: channels %b applied strobe not one clock after the copy", applied ^ copy_q
     );
 
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid_q)
-      (copy_q & apply_pending) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && past_valid_q |-> (copy_q & apply_pending) == '0)
   else $error("registers: channels %b still pending after their copy", copy_q & apply_pending);
 
 endmodule

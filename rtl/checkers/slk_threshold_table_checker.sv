@@ -23,18 +23,28 @@ module slk_threshold_table_checker
     input logic                        host_bank_valid
 );
 
+  // The disable condition reads rst_n after the clock edge, which leaves the last clock of
+  // a reset live. Every attempt therefore also needs rst_n as sampled, and an attempt that
+  // looks back needs the clocks it reads out of reset.
+
   // Keep the macros away from unknown controls
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({request, lookup, swap}))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> !$isunknown(
+      {request, lookup, swap}
+  ))
   else $error("threshold table: unknown request, lookup or swap");
 
-  assert property (@(posedge clk) disable iff (!rst_n) request |-> !$isunknown({write, address}))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && request |-> !$isunknown(
+      {write, address}
+  ))
   else $error("threshold table: host request with unknown write or address");
 
-  assert property (@(posedge clk) disable iff (!rst_n) lookup |-> !$isunknown(lookup_address))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && lookup |-> !$isunknown(
+      lookup_address
+  ))
   else $error("threshold table: lookup with unknown address");
 
   // One macro per user
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> $countones(
       macro_enable
   ) == int'(lookup) + int'(request))
   else
@@ -43,17 +53,21 @@ module slk_threshold_table_checker
     );
 
   // Bank state
-  assert property (@(posedge clk) disable iff (!rst_n) swap |=> active_bank != $past(active_bank))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && swap |=> active_bank != $past(
+      active_bank
+  ))
   else $error("threshold table: swap did not flip the active bank");
 
-  assert property (@(posedge clk) disable iff (!rst_n) !swap |=> active_bank == $past(active_bank))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !swap |=> active_bank == $past(
+      active_bank
+  ))
   else $error("threshold table: active bank changed without a swap");
 
-  assert property (@(posedge clk) disable iff (!rst_n) bank_valid |=> bank_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && bank_valid |=> bank_valid)
   else $error("threshold table: bank valid dropped");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      host_active_bank == active_bank && host_bank_valid == bank_valid)
+      rst_n |-> host_active_bank == active_bank && host_bank_valid == bank_valid)
   else $error("threshold table: host sees a different bank state");
 
   // Shadow copy of every word written through the host port
@@ -92,11 +106,11 @@ module slk_threshold_table_checker
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      host_read_q && host_known_q |-> read_data == host_word_q)
+      rst_n && host_read_q && host_known_q |-> read_data == host_word_q)
   else $error("threshold table: host read %h, word written was %h", read_data, host_word_q);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      lookup_q && lookup_known_q |-> lookup_data == lookup_word_q)
+      rst_n && lookup_q && lookup_known_q |-> lookup_data == lookup_word_q)
   else $error("threshold table: lookup read %h, word written was %h", lookup_data, lookup_word_q);
 
 endmodule

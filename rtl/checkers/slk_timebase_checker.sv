@@ -37,25 +37,29 @@ module slk_timebase_checker
     now_q <= now;
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) !counting_q |-> now == '0)
+  // The disable condition reads rst_n after the clock edge, which leaves the last clock of
+  // a reset live. Every attempt therefore also needs rst_n as sampled, and an attempt that
+  // looks back needs the clocks it reads out of reset.
+
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !counting_q |-> now == '0)
   else $error("time base: now %0d in the first clock after reset", now);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      counting_q && !sync_loaded |-> now == now_q + 1'b1)
+      rst_n && counting_q && !sync_loaded |-> now == now_q + 1'b1)
   else $error("time base: now went from %0d to %0d", now_q, now);
 
-  assert property (@(posedge clk) disable iff (!rst_n) !(sync_loaded && sync_missed))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> !(sync_loaded && sync_missed))
   else $error("time base: sync loaded and missed together");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      sync_loaded |-> armed_edge_q && allowed_q && now[TIME_W-1:TS_W+1] == '0)
+      rst_n && sync_loaded |-> armed_edge_q && allowed_q && now[TIME_W-1:TS_W+1] == '0)
   else $error("time base: load without an armed edge in an idle block");
 
-  assert property (@(posedge clk) disable iff (!rst_n) sync_missed |-> armed_edge_q && !allowed_q)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && sync_missed |-> armed_edge_q && !allowed_q)
   else $error("time base: miss reported for an edge that could load");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      (sync_loaded || sync_missed) |-> sync_armed == rearm_q)
+      rst_n && (sync_loaded || sync_missed) |-> sync_armed == rearm_q)
   else $error("time base: arm not used up by the edge");
 
 endmodule

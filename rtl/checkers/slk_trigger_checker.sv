@@ -121,59 +121,63 @@ module slk_trigger_checker
     end
   end
 
+  // The disable condition reads rst_n after the clock edge, which leaves the last clock of
+  // a reset live. Every attempt therefore also needs rst_n as sampled, and an attempt that
+  // looks back needs the clocks it reads out of reset.
+
   // Check activity alignment
-  assert property (@(posedge clk) disable iff (!rst_n) activity_valid == beat_valid_q[L_BUSY])
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> activity_valid == beat_valid_q[L_BUSY])
   else $error("trigger: activity valid %0d, beat valid %0d", activity_valid, beat_valid_q[L_BUSY]);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      activity_valid |-> activity_tick == beat_tick_q[L_BUSY])
+      rst_n && activity_valid |-> activity_tick == beat_tick_q[L_BUSY])
   else $error("trigger: activity tick %0d, expected %0d", activity_tick, beat_tick_q[L_BUSY]);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      activity_valid && (activity_armed || activity_holdoff) |-> activity_busy)
+      rst_n && activity_valid && (activity_armed || activity_holdoff) |-> activity_busy)
   else $error("trigger: armed or hold-off sample %0d not busy", activity_tick);
 
   // Check arms
   assert property (@(posedge clk) disable iff (!rst_n)
-      decision |-> arm_active && step_tick != onset
+      rst_n && decision |-> arm_active && step_tick != onset
       && (step_tick - onset) <= TICK_W'(CROSSING_SEARCH))
   else $error("trigger: decision at %0d for onset %0d", step_tick, onset);
 
-  assert property (@(posedge clk) disable iff (!rst_n) !(decide_trigger && decide_reject))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> !(decide_trigger && decide_reject))
   else $error("trigger: arm both triggered and rejected");
 
-  assert property (@(posedge clk) disable iff (!rst_n) step_valid && arm_start |-> !in_holdoff
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && step_valid && arm_start |-> !in_holdoff
       && !arm_active)
   else $error("trigger: arm started at %0d inside an arm or a hold-off", step_tick);
 
-  assert property (@(posedge clk) disable iff (!rst_n) arm_active |-> activity_active)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && arm_active |-> activity_active)
   else $error("trigger: arm in progress while not active");
 
   // Check hold-off and spacing
   assert property (@(posedge clk) disable iff (!rst_n)
-      trigger_decision |-> holdoff >= HOLDOFF_W'(HOLDOFF_MIN))
+      rst_n && trigger_decision |-> holdoff >= HOLDOFF_W'(HOLDOFF_MIN))
   else $error("trigger: hold-off %0d below %0d", holdoff, HOLDOFF_MIN);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      trigger_decision && decided_any_q |-> since_decision_q >= COUNT_W'(MIN_SPACING))
+      rst_n && trigger_decision && decided_any_q |-> since_decision_q >= COUNT_W'(MIN_SPACING))
   else $error("trigger: decisions %0d clocks apart", since_decision_q);
 
-  assert property (@(posedge clk) disable iff (!rst_n) trigger_decision |-> !pending_q)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && trigger_decision |-> !pending_q)
   else $error("trigger: decision at %0d with a trigger still in flight", step_tick);
 
   // Check delivery within L_DEC
-  assert property (@(posedge clk) disable iff (!rst_n) trigger_decision |-> sample_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && trigger_decision |-> sample_valid)
   else $error("trigger: no input beat to time the decision against");
 
-  assert property (@(posedge clk) disable iff (!rst_n) trigger_valid |-> pending_q)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && trigger_valid |-> pending_q)
   else $error("trigger: trigger sent without a decision");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      pending_q |-> latency_q < COUNT_W'(L_DEC) || (latency_q == COUNT_W'(L_DEC) && trigger_valid))
+      rst_n && pending_q |-> latency_q < COUNT_W'(L_DEC) || (latency_q == COUNT_W'(L_DEC) && trigger_valid))
   else $error("trigger: trigger not sent within %0d clocks of its decision sample", L_DEC);
 
   // Check that the crossing brackets the level
-  assert property (@(posedge clk) disable iff (!rst_n) crossing_valid |-> crossing_before < $signed(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && crossing_valid |-> crossing_before < $signed(
       {1'b0, crossing_level}
   ) && crossing_after >= $signed(
       {1'b0, crossing_level}
@@ -187,11 +191,11 @@ module slk_trigger_checker
     );
 
   // Check the baseline capture beat
-  assert property (@(posedge clk) disable iff (!rst_n) capture == start_q[CAPTURE_DELAY])
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> capture == start_q[CAPTURE_DELAY])
   else $error("trigger: baseline capture out of step with the arm start");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      capture |-> sample_valid && sample_tick == start_tick_q[CAPTURE_DELAY] + TICK_W'(L_BASE - 1))
+      rst_n && capture |-> sample_valid && sample_tick == start_tick_q[CAPTURE_DELAY] + TICK_W'(L_BASE - 1))
   else
     $error(
         "trigger: baseline taken at tick %0d for onset %0d",
