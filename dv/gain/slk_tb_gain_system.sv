@@ -284,7 +284,10 @@ module slk_tb_gain_system;
       .error_count(gain_sequencer_errors)
   );
 
-  slk_tb_gain_apb_master u_gain_apb_master (
+  slk_tb_companion_apb_master #(
+      .LOG_NAME ("gain_apb.txt"),
+      .SEED_MASK(32'h5A17_C0DE)
+  ) u_gain_apb_master (
       .clk(clk),
       .rst_n(gain_rst_n),
       .clock_index(gain_clock_index),
@@ -313,7 +316,11 @@ module slk_tb_gain_system;
       .read_count(gain_reads),
       .write_count(gain_writes),
       .error_responses(gain_error_responses),
-      .worst_waits(worst_waits),
+      .abandoned_count(),
+      .register_accesses(),
+      .window_accesses(),
+      .worst_register_waits(worst_waits),
+      .worst_window_waits(),
       .error_count(gain_apb_errors)
   );
 
