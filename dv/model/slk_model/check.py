@@ -233,17 +233,24 @@ class Checker:
                 if later and not later[0]["flags"] & spec.FLAG_AFTER_LOSS:
                     report.error(f"{describe(later[0])}: first record after a dropped one lacks AFTER_LOSS")
             self.dropped.extend(missing)
-        # AFTER_LOSS only where a loss happened
-        lost_keys = {(record["channel"], record["ts"]) for record in self.dropped}
+        # AFTER_LOSS only where a loss happened, with the model's records and the lost times looked up by key
+        by_key = {}
+        for record in expected:
+            by_key.setdefault((record["channel"], record["ts"]), record)
+        lost_times = {}
+        for record in self.dropped:
+            lost_times.setdefault(record["channel"], set()).add(record["ts"])
+        lost_times = {ch: sorted(times) for ch, times in lost_times.items()}
         for ch, outs in out_by_channel.items():
+            times = lost_times.get(ch, [])
             previous_ts = None
             for record in outs:
-                model_record = next((item for item in expected if item["channel"] == ch and item["ts"] == record["ts"]), None)
+                model_record = by_key.get((ch, record["ts"]))
                 if model_record is None:
                     continue
                 expected_flag = model_record["flags"] & spec.FLAG_AFTER_LOSS
-                gap = any(key[0] == ch and (previous_ts is None or key[1] > previous_ts) and key[1] < record["ts"]
-                          for key in lost_keys)
+                low = 0 if previous_ts is None else bisect.bisect_right(times, previous_ts)
+                gap = low < len(times) and times[low] < record["ts"]
                 if record["flags"] & spec.FLAG_AFTER_LOSS and not (expected_flag or gap):
                     report.error(f"{describe(record)}: AFTER_LOSS without a loss before it")
                 previous_ts = record["ts"]

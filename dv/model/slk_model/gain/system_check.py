@@ -1,7 +1,6 @@
 """Discriminator check of the gain system test: python -m slk_model.gain.system_check <rundir>."""
 
 import argparse
-import bisect
 import os
 import struct
 import sys
@@ -125,55 +124,6 @@ class SystemChecker(top_check.Checker):
     def check_records(self, segment, rtl):
         segment.readies = list(segment.readies) + [(0, 0)]
         return super().check_records(segment, rtl)
-
-    def check_drops(self, segment, rtl, expected, matched, missing_by_channel):
-        """The base checker's rules for drops, with the records looked up by key."""
-        report = self.report
-        total = 0
-        out_by_channel = {}
-        for record in rtl:
-            out_by_channel.setdefault(record["channel"], []).append(record)
-        for channel, missing in missing_by_channel.items():
-            total += len(missing)
-            outs = out_by_channel.get(channel, [])
-            for lost in missing:
-                waiting = sum(1 for record in outs if record["ts"] < lost["ts"]
-                              and record["out"] - 1 > lost["ts_clock"])
-                if waiting < top_spec.RECORD_DEPTH:
-                    report.error(f"{top_check.describe(lost)}: dropped although only {waiting} earlier records "
-                                 f"of the channel were still waiting")
-                later = [record for record in outs if record["ts"] > lost["ts"]]
-                if later and not later[0]["flags"] & top_spec.FLAG_AFTER_LOSS:
-                    report.error(f"{top_check.describe(later[0])}: first record after a dropped one lacks "
-                                 f"AFTER_LOSS")
-            self.dropped.extend(missing)
-
-        # AFTER_LOSS only where a loss happened
-        by_key = {(record["channel"], record["ts"]): record for record in expected}
-        lost_times = {}
-        for record in self.dropped:
-            lost_times.setdefault(record["channel"], []).append(record["ts"])
-        for times in lost_times.values():
-            times.sort()
-        for channel, outs in out_by_channel.items():
-            times = lost_times.get(channel, [])
-            previous_ts = None
-            for record in outs:
-                model_record = by_key.get((channel, record["ts"]))
-                if model_record is None:
-                    continue
-                expected_flag = model_record["flags"] & top_spec.FLAG_AFTER_LOSS
-                low = 0 if previous_ts is None else bisect.bisect_right(times, previous_ts)
-                gap = low < len(times) and times[low] < record["ts"]
-                if record["flags"] & top_spec.FLAG_AFTER_LOSS and not (expected_flag or gap):
-                    report.error(f"{top_check.describe(record)}: AFTER_LOSS without a loss before it")
-                previous_ts = record["ts"]
-        report.info(f"segment {segment.index}: {total} records missing under the stall, "
-                    f"checked against DROPPED and AFTER_LOSS")
-        segment.rtl_dropped = {}
-        for record in self.dropped:
-            segment.rtl_dropped.setdefault(record["channel"], []).append(record["ts_clock"])
-        segment.rtl_records = rtl
 
 
 def main(argv=None):
