@@ -597,8 +597,11 @@ To show that an assertion can fail at all, ``dv/checkers/firing.tsv`` holds
 deliberate test bugs: one-line faults, in the RTL of the unit that the
 checker watches or, where no design fault can break an assertion, in the
 testbench. Rows f001 to f121 are for the discriminator's checkers, f122 to
-f239 for the analyzer's checkers and the monitors of its testbench, and the
-rows from f240 on for the gain engine's. ``make
+f239 for the analyzer's checkers and the monitors of its testbench, f240 to
+f357 for the gain engine's, f358 to f362 are second rows for assertions of
+the discriminator and the analyzer whose first row cannot break them, and
+f363 to f369 are for unknown-value assertions of the analyzer, its monitors
+and the threshold table's host port that had no row before. ``make
 checker-firing`` applies every row to its own copy of the tree and runs the
 row's test on Verilator and on the team simulator. A run counts as fired only
 when it fails and its log holds that assertion's message, and the target fails
@@ -641,8 +644,30 @@ not fired on Verilator, 11 fire now, and the two merger rows that wrote over
 10 GB and the one that reached the time limit now end at the error limit, in
 about two minutes for both simulators, and fire.
 
+The unknown-value checks of the discriminator and the analyzer need a run in
+four states, because every test otherwise starts its design from random
+two-state values. Their rows run a unit test or the ``registers`` case with
+``<test>_DUT=`` after the test's name in the table, which runs it on the team
+simulator without the two-state start. Each fault lets the unknown start value
+of a register reach the check: a flop left without its reset (the event
+processor's valid pipeline, the history's buffer counts, the histogram's
+``saturated``, the analyzer's interrupt mask), a register without reset that
+is never loaded or loaded a clock late (the record register, the ratio's bin,
+the histogram's read data), or an output that takes a term from such a
+register (``s_axis_tready`` gated by a record field, ``pslverr`` without
+``pready``). Verilator runs in two states, so these ten rows cannot fire
+there, and a different check fails or the test passes instead.
+
+No single fault of the register block can make the threshold table's host
+write bit or address unknown while its request is known. A read request is
+decoded from the bus address in the first access clock and then carries that
+address, and a write request comes only after the access has loaded the
+address register. The row of that check (f369) therefore puts the fault into
+the processor's testbench, which drives the host port in the unit test, and
+sends an unknown address with each host access.
+
 The discriminator's checkers have 125 assertions. 118 were shown to fire on
-Verilator and 118 on the team simulator.
+Verilator and 122 on the team simulator.
 
 .. list-table::
    :header-rows: 1
@@ -671,7 +696,7 @@ Verilator and 118 on the team simulator.
    * - ``slk_event_processor_checker``
      - 17
      - 16
-     - 16
+     - 17
      - ``processor``
    * - ``slk_integrator_checker``
      - 14
@@ -701,7 +726,7 @@ Verilator and 118 on the team simulator.
    * - ``slk_threshold_table_checker``
      - 10
      - 7
-     - 7
+     - 10
      - ``processor``
    * - ``slk_timebase_checker``
      - 6
@@ -716,7 +741,7 @@ Verilator and 118 on the team simulator.
    * - all
      - 125
      - 118
-     - 118
+     - 122
      -
 
 The assertions below of the discriminator were not shown to fire on one
@@ -729,22 +754,14 @@ simulator or on both.
    * - Assertion
      - Not shown on
      - Reason
-   * - ``event processor: record with unknown fields``
-     - both
-     - Both simulators run the design in two states, so the unknown value
-       became a wrong known value, which the ratio check caught.
-   * - ``threshold table: unknown request, lookup or swap``
-     - both
-     - As above, the unknown lookup became a known one, and the testbench's
-       class check failed first.
-   * - ``threshold table: lookup with unknown address``
-     - both
-     - As above, the unknown bin became a wrong known bin, which the event
-       processor's bin check caught.
-   * - ``threshold table: host request with unknown write or address``
-     - both, not in the table
-     - The write bit and the address come from the host port, which no fault of
-       the table can make unknown, and the design runs in two states.
+   * - ``event processor: record with unknown fields``, ``threshold table:
+       unknown request, lookup or swap``, ``threshold table: lookup with
+       unknown address``, ``threshold table: host request with unknown write
+       or address``
+     - Verilator
+     - Verilator runs in two states, so the register or port that the fault
+       leaves unset starts at a random known value, and the testbench's own
+       checks fail instead (f030, f091, f092, f369).
    * - ``merger input: channel %0d out of range``, ``merger input: record age
        %0d not below the release latency``, ``merger input: channel %0d time
        stamps closer than %0d or out of order``
@@ -756,9 +773,9 @@ simulator or on both.
 
 The analyzer's checkers have 115 assertions, and the monitors of its testbench
 have 15 (6 in ``slk_tb_analyzer_axis_monitor`` and 9 in
-``slk_tb_apb_monitor``, which the block's testbench shares). 118 of these 130
-assertions have a row, and every row was run. All 118 were shown to fire on
-both simulators.
+``slk_tb_apb_monitor``, which the block's testbench shares). 124 of these 130
+assertions have a row, and every row was run. All 124 were shown to fire on
+the team simulator and 118 on Verilator.
 
 .. list-table::
    :header-rows: 1
@@ -798,9 +815,9 @@ both simulators.
        ``analyzer_registers``
    * - ``slk_analyzer_history_checker``
      - 17
+     - 17
      - 16
-     - 16
-     - 16
+     - 17
      - 0
      - ``analyzer_history``, ``analyzer_history_full``
    * - ``slk_analyzer_gates_checker``
@@ -822,31 +839,31 @@ both simulators.
        ``analyzer_m4_histogram_reads``, ``analyzer_rossi_truncation``
    * - ``slk_analyzer_histogram_checker``
      - 15
+     - 15
      - 13
-     - 13
-     - 13
+     - 15
      - 0
      - ``analyzer_basic``, ``analyzer_commands``, ``analyzer_histogram``,
        ``analyzer_m4_histogram_reads``, ``analyzer_multiplicity_255``
    * - ``slk_tb_analyzer_axis_monitor``
      - 6
+     - 3
      - 2
-     - 2
-     - 2
+     - 3
      - 0
-     - ``analyzer_basic``
+     - ``analyzer_basic``, ``analyzer_registers``
    * - ``slk_tb_apb_monitor``
      - 9
+     - 7
      - 5
-     - 5
-     - 5
+     - 7
      - 0
      - ``analyzer_basic``, ``analyzer_registers``
    * - all
      - 130
+     - 124
      - 118
-     - 118
-     - 118
+     - 124
      - 0
      -
 
@@ -864,10 +881,12 @@ or on both.
        read data``, ``histogram: unknown control output``, ``axis: tready
        unknown``, ``apb: pready or pslverr unknown``, ``apb: read data
        unknown``
-     - both, not in the table
-     - Both simulators run the design in two states, so a fault that assigns an
-       unknown value gives a known one, as the three rows of the discriminator
-       show.
+     - Verilator
+     - Verilator runs in two states, so the register that the fault leaves
+       unset starts at a random known value. Five rows fail other checks
+       there (f363 to f365, f367, f368). The tready row (f366) passes,
+       because the record field started at a value other than all ones in
+       both seeds, so ``s_axis_tready`` stayed high.
    * - ``rossi: bin %0d out of range``
      - both, not in the table
      - The bin has 9 bits and the Rossi histogram 512 bins, so no value is out
