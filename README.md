@@ -236,8 +236,8 @@ Verification figures:
 | Mutants | 90 rows: 86 killed, 4 waived as equivalent with written reasons (m004, m034 in the discriminator, m060 in the analyzer, m071 in the gain engine) | `make mutants` |
 | Analyzer proofs at a small size | 4 properties proved by induction, 10 covers reached | `make formal` |
 | Gain engine proofs at 4 channels | 5 properties proved by k-induction of depth 16, 1 cover reached; each of 8 deliberate faults gives a counterexample | `make formal`, `make formal-gain-planted` |
-| Checker assertions of the discriminator shown to fire by a deliberate fault | 118 of 125 on Verilator, 118 of 125 on the team simulator (122 faults) | `make checker-firing` |
-| Checker assertions of the analyzer shown to fire by a deliberate fault | 118 of 130 on both simulators (122 faults) | `make checker-firing` |
+| Checker assertions of the discriminator shown to fire by a deliberate fault | 118 of 125 on Verilator, 122 of 125 on the team simulator (123 faults) | `make checker-firing` |
+| Checker assertions of the analyzer shown to fire by a deliberate fault | 124 of 130 on the team simulator, 118 of 130 on Verilator (128 faults) | `make checker-firing` |
 | Checker assertions of the gain engine shown to fire by a deliberate fault | 116 of 116 on the team simulator, 110 of 116 on Verilator (118 faults) | `make checker-firing` |
 | Directed cases of the discriminator on Icarus, through the netlist | 23 of 23 passed with the model check (the cases were run in three parts, not in one call of the target) | `make test-icarus` |
 | Analyzer cases on Icarus, through its netlist | 23 of 23 passed with the model check | `make test-analyzer-icarus` |
@@ -344,18 +344,21 @@ buffers that repair added.
   is killed only by the counter bank's unit test, because the register block
   never selects a counter index past the last one.
 - `make checker-firing` fails (it stays outside `make ci`). Of the
-  discriminator's 125 checker assertions, 118 were shown to fire on each simulator, and of the
-  analyzer's 130 (its checkers and the monitors of its testbench), 118 on
-  both. Of the 19 not shown, ten `$isunknown` assertions cannot fail in
-  two-state runs, and nine checks guard their own source (the merger's input
-  checks, five checks of the testbench's stream source and APB master, and
-  the Rossi bin range) and no design fault breaks them. Five rows (f116,
-  f145, f191, f192, f202) have a fault that cannot change what their
+  discriminator's 125 checker assertions, 122 were shown to fire on the team
+  simulator and 118 on Verilator, and of the analyzer's 130 (its checkers
+  and the monitors of its testbench), 124 and 118. The ten that fire only on
+  the team simulator check for unknown values, which Verilator's two-state
+  runs never have, so their rows run the team simulator in four states. Of
+  the nine not shown on either, the merger's three input checks guard their
+  own source, five check the testbench's stream source and APB master, and
+  one is the Rossi bin range, and no design fault breaks them. Five rows
+  (f116, f145, f191, f192, f202) have a fault that cannot change what their
   assertion sees, so they survive and the target reports them, and each of
   their assertions fires by a second row. The reasons are in the section on
-  bound checkers of the verification plan. The discriminator's 102 rows that had fired on both simulators before runs were
-  limited to 100 errors were not run again, so their results on the team
-  simulator date from before the limit.
+  bound checkers of the verification plan. The discriminator's 102 rows that
+  had fired on both simulators before runs were limited to 100 errors were
+  not run again, so their results on the team simulator date from before the
+  limit.
 - Of the gain engine's 116 checker and monitor assertions, all were shown
   to fire on the team simulator and 110 on Verilator. The six others check
   for unknown values, which Verilator's two-state runs never have, so their
