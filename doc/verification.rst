@@ -593,6 +593,31 @@ concurrent assertion tests the whole vector. Its message prints the vector, so
 that the failing channels can be read from it (for example ``merger: queues
 0000000000010000 underflow``).
 
+Reset is synchronous, and a reset of one clock is legal. The simulators do not
+agree on when ``disable iff (!rst_n)`` looks at ``rst_n``. Verilator uses the
+value sampled at the clock edge. The team simulator uses the value after the
+edge, so an attempt that starts in the last clock of a reset is not disabled,
+because the testbench has already raised ``rst_n`` at that edge. With a reset
+of one clock, that attempt compares the state from before the reset with the
+outputs that ``rst_n`` forces, and a ``|=>`` or ``##N`` that it starts reads
+the state after the reset. Every assertion and cover point with a reset disable
+therefore also takes ``rst_n`` in its antecedent, where the sampled value is
+used, so no attempt starts in a reset clock on either simulator. The disable
+condition stays in place, and ends an attempt that a reset interrupts. An
+attempt that looks back with ``$past``, ``$stable``, ``$changed``, ``$rose`` or
+``$fell``, or through a delay register of the checker, also needs the clocks
+that it reads to be out of reset, by ``$past(rst_n)``, a register that is
+cleared in reset (such as ``past_valid_q``) or a count of the clocks since
+reset. Where the look back is in the consequent and the event that it looks for
+is cleared in reset, the condition is placed in the consequent instead, so an
+output that appears too soon after a reset still fails. Two assertions compare
+clock 0 with its reset value rather than with the clock before it: the
+tracker's count of batches starts from 0, and the analyzer's Rossi pair strobe
+is low in clock 0. Assertions without a reset disable, such as those on the
+outputs in reset and in clock 0, are unchanged. The gain case
+``reset_mid_access`` resets for one clock in the setup and access clocks of APB
+transfers and runs on both simulators.
+
 To show that an assertion can fail at all, ``dv/checkers/firing.tsv`` holds
 deliberate test bugs: one-line faults, in the RTL of the unit that the
 checker watches or, where no design fault can break an assertion, in the
@@ -643,6 +668,14 @@ limit. Of the 16 rows that had
 not fired on Verilator, 11 fire now, and the two merger rows that wrote over
 10 GB and the one that reached the time limit now end at the error limit, in
 about two minutes for both simulators, and fire.
+
+Every checker took the sampled ``rst_n`` into its antecedents after most rows
+had been run. The rows run since then fire as before: the ten four-state rows
+below and twelve rows across the three blocks (f010, f076, f077, f216, f253,
+f271, f281, f282, f305, f312, f327 and f334), on both simulators. The other
+rows were not run again with the changed checkers, so their results are those
+of the checkers before the change. The change leaves every assertion's check
+of a clock that follows a clock out of reset as it was.
 
 The unknown-value checks of the discriminator and the analyzer need a run in
 four states, because every test otherwise starts its design from random
@@ -2722,6 +2755,9 @@ engine-wide checker bound at ``slk_gain_top`` that follows each batch through
 the tracker and the loop. The engine's testbench binds three monitors beside
 them, the port monitor on ``gain_code``, ``gain_strobe`` and ``irq`` and the
 shared APB and stream monitors. Together they hold 116 concurrent assertions.
+Their assertions take the sampled ``rst_n`` in the antecedent as described in
+the section on the discriminator's bound checkers, so a reset of one clock,
+which the case ``reset_mid_access`` applies, fires none of them.
 
 Rows ``f240`` to ``f357`` of ``dv/checkers/firing.tsv`` put one fault into a
 copy of the tree for every one of the 116 assertions. Most faults are in the
