@@ -96,7 +96,8 @@ bus-functional models, so an Icarus run still catches them.
 
 A failing run ends by itself after 100 errors. The testbench stops with
 ``FAIL slk_tb_top: 100 errors, error limit reached`` once its own checks
-have counted 100, and both simulators end a run at their 100th error, failed
+have counted 100, as the analyzer's, the gain engine's and both system
+testbenches do under their own names, and both simulators end a run at their 100th error, failed
 assertions included (``ERROR_LIMIT`` in the ``Makefile``, passed to the team
 simulator in ``tools/tools.mk`` and to Verilator as
 ``+verilator+error+limit+100``). When the team simulator ends a run at its

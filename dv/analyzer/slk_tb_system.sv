@@ -5,6 +5,7 @@ module slk_tb_system;
   localparam int unsigned NUM_CHANNELS = 16;
   localparam int unsigned DRAIN_CLOCKS = 2000;
   localparam int unsigned PROGRESS_CLOCKS = 10000;
+  localparam int unsigned ERROR_LIMIT = 100;
   localparam logic [15:0] WINDOW_LOW = 16'h1000;
   localparam logic [15:0] WINDOW_HIGH = 16'h2000;
   localparam int unsigned WINDOW_ACCESS_CLOCKS = 6;
@@ -110,6 +111,7 @@ module slk_tb_system;
   int                                    worst_window_waits;
   logic                                  analyzer_apb_idle;
   logic                                  stopping;
+  bit                                    verdict_given = 1'b0;
   longint unsigned                       max_clocks;
   int unsigned                           progress_clocks;
   int unsigned                           drain_clocks;
@@ -353,6 +355,7 @@ module slk_tb_system;
 
   // Close the logs and give the verdict
   task automatic finish_run(input string reason);
+    verdict_given = 1'b1;
     u_apb_master.close_log();
     u_axis_sink.close_log();
     u_analyzer_apb_master.close_log();
@@ -388,6 +391,7 @@ module slk_tb_system;
                clock_total, clock_index, record_count, logged_beats, analyzer_reads);
     end
     if (clock_total >= max_clocks) finish_run("cycle limit reached");
+    if (total_errors() >= ERROR_LIMIT) finish_run("error limit reached");
     if (input_errors() != 0) finish_run("bad input files");
 
     // Drain after both END commands until the output has been idle long enough
@@ -401,6 +405,11 @@ module slk_tb_system;
   // Stop between edges, so the loggers have seen the last clock
   always @(negedge clk) begin
     if (stopping) finish_run("");
+  end
+
+  // Report a run that the simulator ended at its own error limit
+  final begin
+    if (!verdict_given) $display("FAIL slk_tb_system: ended by the simulator before the verdict");
   end
 
 endmodule

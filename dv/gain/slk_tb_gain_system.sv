@@ -7,6 +7,7 @@ module slk_tb_gain_system;
   localparam logic [CODE_W-1:0] CODE_RESET = 16'h8000;
   localparam int unsigned DRAIN_CLOCKS = 2000;
   localparam int unsigned PROGRESS_CLOCKS = 20000;
+  localparam int unsigned ERROR_LIMIT = 100;
 
   // Clock, 2 ns
   logic                                      clk;
@@ -112,6 +113,7 @@ module slk_tb_gain_system;
   int                                        worst_waits;
   logic                                      gain_apb_idle;
   logic                                      stopping;
+  bit                                        verdict_given = 1'b0;
   longint unsigned                           max_clocks;
   int unsigned                               progress_clocks;
   int unsigned                               drain_clocks;
@@ -371,6 +373,7 @@ module slk_tb_gain_system;
 
   // Close the logs and give the verdict
   task automatic finish_run(input string reason);
+    verdict_given = 1'b1;
     u_apb_master.close_log();
     u_axis_sink.close_log();
     u_gain_apb_master.close_log();
@@ -410,6 +413,7 @@ module slk_tb_gain_system;
                clock_index, record_count, logged_beats, strobe_count);
     end
     if (clock_total >= max_clocks) finish_run("cycle limit reached");
+    if (total_errors() >= ERROR_LIMIT) finish_run("error limit reached");
     if (input_errors() != 0) finish_run("bad input files");
 
     // Drain after both END commands until the output has been idle long enough
@@ -423,6 +427,12 @@ module slk_tb_gain_system;
   // Stop between edges, so the loggers have seen the last clock
   always @(negedge clk) begin
     if (stopping) finish_run("");
+  end
+
+  // Report a run that the simulator ended at its own error limit
+  final begin
+    if (!verdict_given)
+      $display("FAIL slk_tb_gain_system: ended by the simulator before the verdict");
   end
 
 endmodule

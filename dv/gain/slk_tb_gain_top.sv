@@ -6,6 +6,7 @@ module slk_tb_gain_top;
   localparam int unsigned CODE_W = 16;
   localparam logic [CODE_W-1:0] CODE_RESET = 16'h8000;
   localparam int unsigned PROGRESS_CLOCKS = 100000;
+  localparam int unsigned ERROR_LIMIT = 100;
 
   // Clock, 2 ns
   logic                         clk;
@@ -45,6 +46,7 @@ module slk_tb_gain_top;
   int                           worst_waits;
   int                           abandoned_count;
   logic                         stopping;
+  bit                           verdict_given = 1'b0;
   longint unsigned              max_clocks;
   int unsigned                  progress_clocks;
 
@@ -132,6 +134,7 @@ module slk_tb_gain_top;
   // Close the logs and give the verdict
   task automatic finish_run(input string reason);
     int unreached;
+    verdict_given = 1'b1;
     u_bench.close_logs();
     u_code_logger.close_log();
     unreached = reason.len() == 0 ? u_bench.unreached_beats() : 0;
@@ -165,6 +168,7 @@ module slk_tb_gain_top;
                clock_index, logged_beats, strobe_count, read_count, write_count);
     end
     if (clock_total >= max_clocks) finish_run("cycle limit reached");
+    if (total_errors() >= ERROR_LIMIT) finish_run("error limit reached");
     if (u_bench.input_errors() != 0) finish_run("bad input files");
 
     // Stop once every command has run and the source is empty
@@ -177,6 +181,11 @@ module slk_tb_gain_top;
   // Stop between edges, so the loggers have seen the last clock
   always @(negedge clk) begin
     if (stopping) finish_run("");
+  end
+
+  // Report a run that the simulator ended at its own error limit
+  final begin
+    if (!verdict_given) $display("FAIL slk_tb_gain_top: ended by the simulator before the verdict");
   end
 
 endmodule
