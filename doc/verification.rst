@@ -2703,8 +2703,8 @@ side, for ``DEADBAND`` of 3, 4, 5, 16 and 0xFFFF, and ``run_saturation``
 drives two channels through more than 255 acting batches of one sign with
 the run guard off, then with ``RUN_LIMIT`` at 255.
 
-The engine's run of its 24 cases and two unit tests, 52 runs in all, passed
-and gave these figures.
+The latest ``make coverage`` in ``make ci``, with the engine's 29 directed
+cases and its two unit tests, gave these figures for the engine's files.
 
 .. list-table::
    :header-rows: 1
@@ -2723,7 +2723,7 @@ and gave these figures.
      - 35 of 35
    * - ``rtl/slk_gain_registers.sv``
      - 237 of 237
-     - 109 of 110 (99.1 %)
+     - 109 of 109, 1 excluded
    * - ``rtl/slk_gain_tracker.sv``
      - 79 of 79
      - 12 of 12
@@ -2732,13 +2732,13 @@ and gave these figures.
      - 45 of 45
    * - engine
      - 684 of 684 (100 %), none excluded
-     - 230 of 231 (99.6 %), none excluded
+     - 230 of 230 (100 %), 1 excluded
 
 All 47 cover points of this chapter were reached (48 counts, because two
 monitors have ``cover_back_to_back``). The fewest were
 ``cover_gain_refused_min_above_max`` (2, one from each seed of
-``refused_writes``), ``cover_gain_frame_missing_last``,
-``cover_reset_while_valid`` and ``cover_two_strobes`` (4 each).
+``refused_writes``), ``cover_gain_frame_missing_last`` and
+``cover_two_strobes`` (4 each).
 
 The ``else`` arm of the access phase chain in
 ``rtl/slk_gain_registers.sv`` (the line ``end else if (access_first ||
