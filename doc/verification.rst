@@ -486,8 +486,9 @@ more than two threads, so on a machine with only two cores expect more.
 The Icarus runs are left out of ``make test`` because Icarus simulates the
 netlist at 50 to 60 clocks a second: a case takes from 2 minutes (the 5,000
 clocks of the register case) to about an hour. In the latest runs of
-``make test-icarus``, made in three parts on a shared machine, all 23
-directed cases passed with the model check.
+``make test-icarus``, made in three parts on a shared machine, the 23
+directed cases of that time passed with the model check. The two added
+since, ``sync_run_fall`` and ``switch_off_sweep``, passed when run alone.
 
 Checks against the truth
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1502,8 +1503,10 @@ the slang front end, with the RAM macros as black boxes and their Icarus
 models read as usual. Icarus has no concurrent assertions, so these runs have
 neither the monitors nor the bound checkers. The target is not part of
 ``make ci``, because the measurement cases are long on Icarus (about 25
-minutes for ``rate``). In the latest run all 23 cases passed with the model
-check.
+minutes for ``rate``). In the latest run of the target all 23 cases of that
+time passed with the model check. The two added since, ``drain_long_walk``
+and ``gate_reads_backlog``, passed when run alone with the testbench's shared
+APB master, which the 23 did not yet use.
 
 Cover points
 ~~~~~~~~~~~~

@@ -239,8 +239,8 @@ Verification figures:
 | Checker assertions of the discriminator shown to fire by a deliberate fault | 118 of 125 on Verilator, 122 of 125 on the team simulator (123 faults) | `make checker-firing` |
 | Checker assertions of the analyzer shown to fire by a deliberate fault | 124 of 130 on the team simulator, 118 of 130 on Verilator (128 faults) | `make checker-firing` |
 | Checker assertions of the gain engine shown to fire by a deliberate fault | 116 of 116 on the team simulator, 110 of 116 on Verilator (118 faults) | `make checker-firing` |
-| Directed cases of the discriminator on Icarus, through the netlist | 23 of 23 passed with the model check (the cases were run in three parts, not in one call of the target) | `make test-icarus` |
-| Analyzer cases on Icarus, through its netlist | 23 of 23 passed with the model check | `make test-analyzer-icarus` |
+| Directed cases of the discriminator on Icarus, through the netlist | 25 of 25 passed with the model check (the first 23 in three parts, `sync_run_fall` and `switch_off_sweep` alone, not in one call of the target) | `make test-icarus` |
+| Analyzer cases on Icarus, through its netlist | 25 of 25 passed with the model check (23 in one call of the target, `drain_long_walk` and `gate_reads_backlog` alone) | `make test-analyzer-icarus` |
 | Gain engine cases on Icarus, through its netlist | 29 of 29 passed with the model check (22 in one call of the target, the two coverage cases and the five newest cases alone) | `make test-gain-icarus` |
 
 ## Synthesis and layout
