@@ -672,11 +672,13 @@ not fired on Verilator, 11 fire now, and the two merger rows that wrote over
 about two minutes for both simulators, and fire.
 
 Every checker took the sampled ``rst_n`` into its antecedents after most rows
-had been run. The rows run since then fire as before: the ten four-state rows
-below and twelve rows across the three blocks (f010, f076, f077, f216, f253,
-f271, f281, f282, f305, f312, f327 and f334), on both simulators. The other
-rows were not run again with the changed checkers, so their results are those
-of the checkers before the change. The change leaves every assertion's check
+had been run. The rows run since then have the same results as before: all
+118 rows of the gain engine (f240 to f357, in one call with four copies at a
+time, 33 minutes), the ten four-state rows below, and the discriminator's and
+the analyzer's rows f010, f076, f077 and f216. The other rows of the
+discriminator and the analyzer, including f358 to f362, were not run again
+with the changed checkers, so their results are those of the checkers before
+the change. The change leaves every assertion's check
 of a clock that follows a clock out of reset as it was.
 
 The unknown-value checks of the discriminator and the analyzer need a run in

@@ -359,9 +359,10 @@ buffers that repair added.
   had fired on both simulators before runs were limited to 100 errors were
   not run again, so their results on the team simulator date from before the
   limit. Every checker later took the sampled `rst_n` into its antecedents,
-  so that a one-clock reset fires none of them on the team simulator. Only
-  22 rows of the three blocks were run again after that change (all fire),
-  and the others keep their results from the checkers before it.
+  so that a one-clock reset fires none of them on the team simulator. All
+  118 gain engine rows and 14 rows of the discriminator and the analyzer
+  were run again after that change, with the same results, and the other
+  rows keep their results from the checkers before it.
 - Of the gain engine's 116 checker and monitor assertions, all were shown
   to fire on the team simulator and 110 on Verilator. The six others check
   for unknown values, which Verilator's two-state runs never have, so their
