@@ -159,10 +159,10 @@ runs of `test` and runs on its own only the cases that `test` runs on the team
 simulator alone. `mutants` takes the baseline of each named test from the
 runs of `test`. A run ends at 100 errors on either simulator.
 
-`.ci/run` took 26 minutes 13 seconds of wall time (181 minutes of processor
+`.ci/run` took 28 minutes 29 seconds of wall time (195 minutes of processor
 time) on an 8-core machine, from a clean checkout with the gain engine
-included. The run before it, with the mutants after coverage and the proofs
-instead of beside them, took 30 minutes 17 seconds.
+included, under the 30-minute aim. The run before the latest cases, seeds
+and system check were added took 26 minutes 13 seconds (181 minutes).
 
 These run outside CI: `make synth` and `make pnr` (synthesis, layout,
 equivalence and gate-level runs), `make test-icarus` (every directed case of
