@@ -59,15 +59,23 @@ def read_accesses(path):
     return split_segments(path, parse_access)
 
 
+# Last field of an access line that a reset cut off
+ABANDONED = "abandoned"
+
+
 def write_accesses(path, segments):
+    """Access log lines, with an access that reset abandoned (abandoned set) ending in ABANDONED."""
     with open(path, "w") as handle:
         for index, accesses in enumerate(segments):
             if index:
                 handle.write("RESET\n")
             for access in accesses:
                 kind = "W" if access.write else "R"
+                abandoned = getattr(access, "abandoned", False)
+                data = 0 if abandoned and not access.write else access.data
+                end = ABANDONED if abandoned else int(bool(access.error))
                 handle.write(f"{access.setup} {access.ready} {kind} 0x{access.address:04x} "
-                             f"0x{access.data:08x} 0x{access.strobe:x} {int(bool(access.error))}\n")
+                             f"0x{data:08x} 0x{access.strobe:x} {end}\n")
 
 
 def parse_irq(fields, number, path):

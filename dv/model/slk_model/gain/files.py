@@ -1,8 +1,8 @@
 """Case and run files of the gain testbench."""
 
 from ..analyzer import files as analyzer_files
-from ..analyzer.files import (is_reset, read_beats, read_case_json, read_irq, split_segments, write_beats,
-                              write_case_json, write_irq)
+from ..analyzer.files import (ABANDONED, is_reset, read_beats, read_case_json, read_irq, split_segments,
+                              write_accesses, write_beats, write_case_json, write_irq)
 from ..analyzer.model import Access
 from . import spec
 
@@ -16,9 +16,6 @@ IRQ_LOG = "irq.txt"
 CODES_LOG = "codes_log.txt"
 
 CODE_DIGITS = spec.CHANNELS * spec.CODE_BITS // 4
-
-# Last field of an access line that a reset cut off
-ABANDONED = "abandoned"
 
 
 def parse_access(fields, number, path):
@@ -35,19 +32,6 @@ def parse_access(fields, number, path):
 
 def read_accesses(path):
     return split_segments(path, parse_access)
-
-
-def write_accesses(path, segments):
-    with open(path, "w") as handle:
-        for index, accesses in enumerate(segments):
-            if index:
-                handle.write("RESET\n")
-            for access in accesses:
-                kind = "W" if access.write else "R"
-                data = 0 if getattr(access, "abandoned", False) and not access.write else access.data
-                end = ABANDONED if getattr(access, "abandoned", False) else int(bool(access.error))
-                handle.write(f"{access.setup} {access.ready} {kind} 0x{access.address:04x} "
-                             f"0x{data:08x} 0x{access.strobe:x} {end}\n")
 
 
 def format_codes(codes):
