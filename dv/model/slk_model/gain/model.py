@@ -158,9 +158,6 @@ class GainModel:
         self.beats.append((clock, last, data))
 
     def access(self, acc):
-        # A transfer that reset abandoned has no effect
-        if getattr(acc, "abandoned", False):
-            return
         if acc.ready <= self.done:
             raise ValueError(f"{acc.describe()} given after the model advanced to {self.done}")
         self.accesses.append(acc)
