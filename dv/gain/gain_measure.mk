@@ -20,8 +20,8 @@ GAIN_SEEDS := 1 2 3
 # The drift case streams about two million beats, past the source's usual depth
 GAIN_SEEDED_BEATS := 4194304
 
-# Register one measured case
-# $(1) case, $(2) cycle limit
+# Register one measured case on the team simulator
+# $(1) case folder and test suffix, $(2) cycle limit, $(3) seed, $(4) defines
 define gain_measure_test
 TESTS += gain_measure_$(1)
 GAIN_MEASURE_TESTS += gain_measure_$(1)
@@ -30,32 +30,21 @@ gain_measure_$(1)_TOP := slk_tb_gain_top
 gain_measure_$(1)_FILES := $(GAIN_LIST) $(GAIN_TB_LIST)
 gain_measure_$(1)_CHECKS := $(GAIN_CHECK_LIST) $(GAIN_MONITOR_LIST)
 gain_measure_$(1)_CHECKERS := slk_model.gain.check
-gain_measure_$(1)_SEEDS := 1
+gain_measure_$(1)_SEEDS := $(3)
 gain_measure_$(1)_SIMS :=
 gain_measure_$(1)_DUT := slk_gain_top
+gain_measure_$(1)_DEFINES := $(4)
 gain_measure_$(1)_PRE := $(GAIN_MEASURE_CASES)/$(1)/cmds.txt
 gain_measure_$(1)_ARGS := +case=$(GAIN_MEASURE_CASES)/$(1) +out=$$$$$$$$dir +max_clocks=$(2)
 endef
 
-$(foreach entry,$(GAIN_MEASURED),$(eval $(call gain_measure_test,$(call top_field,$(entry),1),$(call top_field,$(entry),2))))
+$(foreach entry,$(GAIN_MEASURED),$(eval $(call gain_measure_test,$(call top_field,$(entry),1),$(call top_field,$(entry),2),1)))
 
 # Register one seed of a closed-loop case with its own case files. The generator
 # and the simulator's random start take the same seed.
 # $(1) case, $(2) cycle limit, $(3) seed
 define gain_seeded_test
-TESTS += gain_measure_$(1)_$(3)
-GAIN_MEASURE_TESTS += gain_measure_$(1)_$(3)
-gain_measure_$(1)_$(3)_CASE := $(GAIN_MEASURE_CASES)/$(1)_$(3)
-gain_measure_$(1)_$(3)_TOP := slk_tb_gain_top
-gain_measure_$(1)_$(3)_FILES := $(GAIN_LIST) $(GAIN_TB_LIST)
-gain_measure_$(1)_$(3)_CHECKS := $(GAIN_CHECK_LIST) $(GAIN_MONITOR_LIST)
-gain_measure_$(1)_$(3)_CHECKERS := slk_model.gain.check
-gain_measure_$(1)_$(3)_SEEDS := $(3)
-gain_measure_$(1)_$(3)_SIMS :=
-gain_measure_$(1)_$(3)_DUT := slk_gain_top
-gain_measure_$(1)_$(3)_DEFINES := SLK_TB_AXIS_BEATS=$(GAIN_SEEDED_BEATS)
-gain_measure_$(1)_$(3)_PRE := $(GAIN_MEASURE_CASES)/$(1)_$(3)/cmds.txt
-gain_measure_$(1)_$(3)_ARGS := +case=$(GAIN_MEASURE_CASES)/$(1)_$(3) +out=$$$$$$$$dir +max_clocks=$(2)
+$(call gain_measure_test,$(1)_$(3),$(2),$(3),SLK_TB_AXIS_BEATS=$(GAIN_SEEDED_BEATS))
 
 $(GAIN_MEASURE_CASES)/$(1)_$(3)/cmds.txt: $(GAIN_MODEL_FILES)
 	@echo "case: gain measure $(1) seed $(3)"
