@@ -159,10 +159,14 @@ runs of `test` and runs on its own only the cases that `test` runs on the team
 simulator alone. `mutants` takes the baseline of each named test from the
 runs of `test`. A run ends at 100 errors on either simulator.
 
-`.ci/run` took 28 minutes 29 seconds of wall time (195 minutes of processor
-time) on an 8-core machine, from a clean checkout with the gain engine
-included, under the 30-minute aim. The run before the latest cases, seeds
-and system check were added took 26 minutes 13 seconds (181 minutes).
+`.ci/run` took 37 minutes 20 seconds of wall time (247 minutes of processor
+time) on an 8-core machine in its latest run, from a clean checkout with the
+gain engine included, and 28 minutes 29 seconds (195 minutes) in the run
+before it. The two trees differed only in test-model and make-file
+refactoring that runs the same simulations, so the spread comes from the
+machine, and the 30-minute aim is met in one run and missed in the other.
+The run before the latest cases, seeds and system check were added took
+26 minutes 13 seconds (181 minutes).
 
 These run outside CI: `make synth` and `make pnr` (synthesis, layout,
 equivalence and gate-level runs), `make test-icarus` (every directed case of
