@@ -382,6 +382,10 @@ buffers that repair added.
   planted fault's copy from filling the disk, the baseline taken from the
   runs of `make test`, the lint of a gain engine mutant in its own file
   list, and make variables after a firing row's test.
+- The 30-minute aim for `.ci/run` on 8 cores is not met in every run. The
+  two latest runs of the same simulations took 28 minutes 29 seconds and
+  37 minutes 20 seconds, with processor time from 195 to 247 minutes, so a
+  machine under other load or with fewer cores takes longer.
 - Verilator gives no expression coverage and no line points on continuous
   assignments, so the coverage figure does not cover them.
 - The equivalence checker finds unknown values in the reference of five
