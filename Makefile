@@ -14,6 +14,8 @@ ANALYZER_LIST := rtl/slk_analyzer_top.f
 ANALYZER_CHECK_LIST := rtl/slk_analyzer_checkers.f
 GAIN_LIST := rtl/slk_gain_top.f
 GAIN_CHECK_LIST := rtl/slk_gain_checkers.f
+FILTER_LIST := rtl/slk_filter_top.f
+FILTER_CHECK_LIST := rtl/slk_filter_checkers.f
 SIMULATORS := team verilator icarus
 
 # Errors, failed assertions included, after which a simulator ends the run
@@ -35,6 +37,8 @@ ANALYZER_FILES := $(call list_sources,$(ANALYZER_LIST))
 ANALYZER_TOPS := $(if $(filter rtl/slk_analyzer_top.sv,$(ANALYZER_FILES)),slk_analyzer_top)
 GAIN_FILES := $(call list_sources,$(GAIN_LIST))
 GAIN_TOPS := $(if $(filter rtl/slk_gain_top.sv,$(GAIN_FILES)),slk_gain_top)
+FILTER_FILES := $(call list_sources,$(FILTER_LIST))
+FILTER_TOPS := $(if $(filter rtl/slk_filter_top.sv,$(FILTER_FILES)),slk_filter_top)
 
 VERILATOR_LINT := verilator --quiet --lint-only -Wall $(LINT_WAIVERS)
 # Every Verilator build counts lines, branches and cover points, so one run serves both
@@ -52,6 +56,7 @@ TESTS :=
 include $(sort $(wildcard dv/unit/*/unit.mk)) $(wildcard dv/tb/top.mk)
 include $(wildcard dv/analyzer/analyzer.mk)
 include $(wildcard dv/gain/gain.mk)
+include $(wildcard dv/filter/filter.mk)
 
 T ?= $(TESTS)
 
@@ -74,7 +79,7 @@ lint:
 	@echo "lint: tops $(DESIGN_TOPS)"
 	@for file in $(wildcard rtl/*.sv); do \
 	  grep -qx "$$file" $(DESIGN_LIST) $(MODEL_LIST) $(CHECK_LIST) $(ANALYZER_LIST) $(ANALYZER_CHECK_LIST) \
-	    $(GAIN_LIST) $(GAIN_CHECK_LIST) \
+	    $(GAIN_LIST) $(GAIN_CHECK_LIST) $(FILTER_LIST) $(FILTER_CHECK_LIST) \
 	    || echo "NOTE: $$file is in no file list"; \
 	done
 	@for top in $(DESIGN_TOPS); do \
@@ -95,6 +100,12 @@ lint:
 	  echo "lint: slang $$top"; \
 	  $(SLANG) -f $(GAIN_LIST) -f $(GAIN_CHECK_LIST) --top $$top; \
 	done
+	@for top in $(FILTER_TOPS); do \
+	  echo "lint: verilator $$top"; \
+	  $(VERILATOR_LINT) -f $(FILTER_LIST) -f $(FILTER_CHECK_LIST) --top-module $$top; \
+	  echo "lint: slang $$top"; \
+	  $(SLANG) -f $(FILTER_LIST) -f $(FILTER_CHECK_LIST) --top $$top; \
+	done
 	@echo "PASS lint"
 
 # Elaborate the design for synthesis
@@ -110,6 +121,10 @@ elab:
 	@for top in $(GAIN_TOPS); do \
 	  echo "elab: $$top"; \
 	  $(call ELAB_CHECK,$$top,-f $(GAIN_LIST),); \
+	done
+	@for top in $(FILTER_TOPS); do \
+	  echo "elab: $$top"; \
+	  $(call ELAB_CHECK,$$top,-f $(FILTER_LIST),); \
 	done
 	@echo "PASS elab"
 
@@ -221,6 +236,7 @@ endef
 $(foreach entry,$(TOP_DIRECTED),$(eval top_$(call top_field,$(entry),1)_VBUILD := top))
 $(foreach entry,$(ANALYZER_DIRECTED),$(eval analyzer_$(call top_field,$(entry),1)_VBUILD := analyzer))
 $(foreach entry,$(GAIN_DIRECTED),$(eval gain_$(call top_field,$(entry),1)_VBUILD := gain))
+$(foreach entry,$(FILTER_DIRECTED),$(eval filter_$(call top_field,$(entry),1)_VBUILD := filter))
 VBUILDS := $(sort $(foreach name,$(TESTS),$($(name)_VBUILD)))
 $(foreach build,$(VBUILDS),$(eval $(call verilator_build,$(firstword $(foreach name,$(TESTS),$(if $(filter $(build),$($(name)_VBUILD)),$(name)))),$(BUILD)/vbuild/$(build)/obj/sim)))
 
@@ -271,6 +287,8 @@ slk_analyzer_top_LIST := $(ANALYZER_LIST)
 slk_analyzer_top_MACROS := fakeram7_2048x39:1 fakeregfile_128x64:4
 slk_gain_top_LIST := $(GAIN_LIST)
 slk_gain_top_MACROS :=
+slk_filter_top_LIST := $(FILTER_LIST)
+slk_filter_top_MACROS :=
 
 # Each top leaves build/synth/TOP with its log, netlist, reports and summary
 synth_list = $(or $($(1)_LIST),$(DESIGN_LIST))
@@ -286,9 +304,9 @@ synth-$(1):
 .PHONY: synth-$(1)
 endef
 
-$(foreach top,$(DESIGN_TOPS) $(ANALYZER_TOPS) $(GAIN_TOPS),$(eval $(call synth_rules,$(top))))
+$(foreach top,$(DESIGN_TOPS) $(ANALYZER_TOPS) $(GAIN_TOPS) $(FILTER_TOPS),$(eval $(call synth_rules,$(top))))
 
-synth: $(addprefix synth-,$(DESIGN_TOPS) $(ANALYZER_TOPS) $(GAIN_TOPS))
+synth: $(addprefix synth-,$(DESIGN_TOPS) $(ANALYZER_TOPS) $(GAIN_TOPS) $(FILTER_TOPS))
 
 # Layout unit by unit, equivalence of the routed netlists and gate-level checks
 # Past 40,000 cells a unit is laid out at a reduced size: the register file
