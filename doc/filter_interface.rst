@@ -259,9 +259,11 @@ A record is stored in the FIFO at the end of clock *a* + ``L_JUDGE`` unless
 it is dropped. Its entry is freed at the end of the clock in which its
 second output beat is transferred. The FIFO holds ``FILTER_FIFO_DEPTH`` = 8
 records. With ``m_axis_tready`` high and records arriving one every two
-clocks, *P* is at most 3 and one entry is in use, so ``s_axis_tready`` never
-falls. With ``m_axis_tready`` low the FIFO fills, ``s_axis_tready`` falls,
-and it rises again once entries are freed. No record is lost, duplicated or
+clocks, *P* is at most 3 and one or two entries are in use, so
+``s_axis_tready`` never falls. With ``m_axis_tready`` low the FIFO fills and
+``s_axis_tready`` falls. Because the spare entry is kept while a first beat
+is held, a stalled output leaves ``FILTER_FIFO_DEPTH`` - 1 records stored and
+one first beat held. ``s_axis_tready`` rises again once entries are freed. No record is lost, duplicated or
 reordered inside the filter.
 
 Output

@@ -26,5 +26,8 @@ lint_off -rule UNUSEDSIGNAL -file "*/slk_gain_*_if.sv"
 // leaves some constants unread
 lint_off -rule UNUSEDPARAM -file "*/slk_filter_pkg.sv"
 
+// The field extractor takes a whole record and reads only the fields the rules use
+lint_off -rule UNUSEDSIGNAL -file "*/slk_filter_pkg.sv" -match "*'record'*"
+
 // A filter unit linted alone leaves the signals that other units share unused
 lint_off -rule UNUSEDSIGNAL -file "*/slk_filter_*_if.sv"
