@@ -6,10 +6,10 @@ interface slk_filter_config_if;
   logic                                         enable;
 
   // Settings as stored
-  slk_filter_settings_t                         settings;
+  slk_filter_settings_t                         rules;
   logic                 [FILTER_CHANNELS-1:0]   neighbors[FILTER_CHANNELS];
 
-  modport registers(output enable, settings, neighbors);
+  modport registers(output enable, rules, neighbors);
   modport input_unit(input enable);
-  modport judge(input settings, neighbors);
+  modport judge(input rules, neighbors);
 endinterface

@@ -375,7 +375,7 @@ module slk_filter_registers
 
   // Drive the settings
   assign settings.enable   = enable_q;
-  assign settings.settings = settings_q;
+  assign settings.rules = settings_q;
 
   for (genvar channel = 0; channel < FILTER_CHANNELS; channel++) begin : gen_neighbors
     assign settings.neighbors[channel] = neighbors_q[channel];
