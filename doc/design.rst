@@ -592,3 +592,110 @@ Every increment is added at the end of the clock of its strobe, up to 16 for
 into the shared holding register, and the carry is added to the holding
 register in the next clock. A high read, which comes at least three clocks
 later, then returns the holding register with no adder in the read path.
+
+Cross-talk and veto filter
+--------------------------
+
+The filter has its own top level, ``slk_filter_top``, with flat ports and no
+RAM macro. Its widths, register offsets and latency constants are in
+``slk_filter_pkg``, and it takes the record field positions from ``slk_pkg``.
+The units talk through ``slk_filter_config_if`` (``ENABLE``, the stored
+settings as ``rules`` and the ``NEIGHBORS`` masks), ``slk_filter_record_if``
+(one framed record with the ``ENABLE`` of its arrival clock and the
+first-after-enable bit), ``slk_filter_verdict_if`` (the record with its drop
+and tag bits), ``slk_filter_credit_if`` (held beats and the registered
+``s_axis_tready``), ``slk_filter_count_if`` (counter strobes) and
+``slk_filter_status_if`` (occupancy for the write rule and ``IDLE``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Contents
+   * - Input
+     - ``slk_filter_input``
+     - framing, held first beat, first-after-enable bit, record register
+   * - Judge
+     - ``slk_filter_judge``
+     - order check, 17 deadlines, verdict, counter strobes
+   * - Output
+     - ``slk_filter_output``
+     - eight-record FIFO in flops, flag insertion, master port, credit
+   * - Registers
+     - ``slk_filter_registers``, ``slk_filter_counters``
+     - APB4 slave, settings and write rule, status and interrupt, seven
+       64-bit counters and 32 per-channel counts
+
+Filter input
+~~~~~~~~~~~~
+
+``slk_filter_input`` frames the transferred beats with the analyzer's three
+states and keeps the first beat in a 128-bit register. The whole record, the
+``ENABLE`` of its arrival clock and the first-after-enable bit are
+registered in the arrival clock, so the judge sees them in *a* + 1. The
+first-after-enable flop is set in reset and in every clock in which
+``ENABLE`` is 0, and cleared by an enabled record, so toggling ``ENABLE``
+with no record in between also closes the windows. The input drives
+``credit.hold`` in the clock of a held first beat and ``credit.release_held``
+in the clock of the beat that discards it, both from the port signals, so the
+credit computed in that clock already counts them.
+
+Filter judge
+~~~~~~~~~~~~
+
+``slk_filter_judge`` is a fixed pipeline of four stages, one per clock from
+*a* + 1 to *a* + 4, that never stalls. Each deadline is held as a 35-bit low
+half, a 36-bit high half and an open bit. In *a* + 1 the record's low half
+is added to both windows (the 36th bit is the carry) and both halves of its
+key are compared with the previous key. The source, target and veto tests
+and the channel's ``NEIGHBORS`` mask are taken in the same clock. In
+*a* + 2 the order error is completed, the high halves are incremented by the
+carries, and both key halves are compared with all 17 deadlines. In *a* + 3
+the halves are combined with the open bits into the hits, the verdict is
+formed, and the deadlines are closed and updated at the end of the clock.
+The verdict and the strobes leave from flops in *a* + 4.
+
+The previous key is replaced at the end of *a* + 1 and the deadlines at the
+end of *a* + 3, so a record two clocks behind reads both after the update of
+every earlier record, with no forwarding. The deadline values and the
+previous key have no reset. They are read only after an enabled record has
+written them, because the first enabled record after a reset is always a
+first-after-enable record, which closes every deadline and skips the order
+check. Synthesis of the judge alone put the widest register-to-register
+stage, the 17 compares of *a* + 2, about 490 ps inside the 2 ns clock at the
+slow corner.
+
+``status.busy`` is the OR of the enabled-record bits of the four stages and
+of the record register, which is what the write rule locks on. Settings are
+read in *a* + 1 and *a* + 3 and cannot change in between.
+
+Filter output
+~~~~~~~~~~~~~
+
+``slk_filter_output`` keeps the kept records, with their flags ORed in, in
+eight 256-bit entries of flops. The head entry stays in the FIFO until its
+second beat is transferred, so the FIFO count is the count *C* of the
+credit rule, and the master port's data, valid and last come from
+registers loaded from the head. The unit also keeps *P*, the records
+accepted and not yet stored or dropped, and loads the ``s_axis_tready``
+register with *C* + *P* + 1 <= 8 computed on their next values. The
+registers of ``s_axis_tready`` and ``m_axis_tvalid`` still hold their old
+values in the first clock of a reset, so both ports are ANDed with
+``rst_n``.
+
+Filter registers
+~~~~~~~~~~~~~~~~
+
+``slk_filter_registers`` judges an access in the clock before ``pready``
+and drives ``pready``, ``pslverr`` and ``prdata`` from flops. A settings
+write is refused when ``ENABLE`` or ``status.busy`` is 1 in that clock. Count
+strobes reach the counters through short delay lines, so that every count
+shows ``L_COUNT`` clocks after its event: the input and output strobes come
+a clock after their event, the judge strobes in *a* + 4. The seven 64-bit
+counters of ``slk_filter_counters`` are split into 32-bit halves with a
+carry flop, and because each only adds one, the carry is the low half all
+ones and counting. The 32 per-channel counts share one saturating
+incrementer of each kind. The addressed channel's count is read in the
+clock of the strobe and written back in the next, which is safe because
+verdicts come at least two clocks apart.

@@ -4,7 +4,7 @@ Design review
 The architecture was reviewed before any RTL was written, by reviewers who
 had not taken part in it and who worked concrete cases through the plan step
 by step. Later reviews of the plan and of changes to it added five cases, and the reviews of
-the two companion blocks are listed at the end. Every fault they
+the three companion blocks are listed at the end. Every fault they
 could show is listed below with the fix that went into the design and the test
 or run that covers it.
 
@@ -373,3 +373,89 @@ its RTL was written. Its unit tests run with ``make test-gain_loop`` and
      - ``gain_loop`` (a code outside the limits on either side, steps
        toward and away from them), ``gain_code_outside_limits`` (the case
        above at the top level), ``gain_refused_writes``
+
+Cross-talk and veto filter review
+---------------------------------
+
+The plan of the cross-talk and veto filter was reviewed in the same way before
+its RTL was written. Its judge unit test runs with ``make test-filter_judge``,
+its directed cases with ``make test-filter_<case>``, and its measurements with
+``make measure-filter_<case>``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - ``XT_ACTION`` = drop. A source on channel 4 arrives at clock *a* - 2
+       and a neutron on its neighbor 5 at *a* with ``ENABLE`` at 1, and a
+       ``CTRL`` write that clears ``ENABLE`` lands at *a* + 1, before the
+       verdict. One reading judges the neutron against deadlines already
+       cleared and passes it, another drops it but no longer counts it, and
+       then ``RECORDS_IN`` = ``RECORDS_OUT`` + ``DROPPED`` + 1 when idle. The
+       model and the RTL can each take a different reading.
+     - high
+     - ``ENABLE`` in a record's arrival clock decides every effect of the
+       record (the state it is judged against, its own update, its action and
+       every count), even if ``ENABLE`` changes while it is in the judge. A
+       record that arrives while ``ENABLE`` is 0 passes, updates nothing and
+       counts only in ``RECORDS_IN`` and ``RECORDS_OUT``.
+     - ``filter_enable_offsets`` (``ENABLE`` cleared and set at every clock
+       offset from a cross-talk record's arrival, with tag and with drop,
+       checked against the model and by conservation), ``filter_judge``
+   * - F2
+     - A 10 MeV muon in the paddle clips the ADC (``BAD_SAMPLE``), saturates
+       ``TOTAL`` or piles up with the paddle's background. With one flag mask
+       for sources and veto records, the default ``SOURCE_FLAG_REJECT`` keeps
+       the muon from opening the veto window, and the burst of neutrons after
+       it passes as a triple.
+     - high
+     - The veto record has its own mask, ``VETO_FLAG_REJECT``, with channel
+       fault only at reset. The veto stimulus includes clipped, saturated and
+       piled-up muons that must still veto.
+     - ``filter_veto_flags`` (a muon record with each flag),
+       ``measure-filter_veto`` (flagged muons in the stream)
+   * - F3
+     - The cross-talk target fails for a correct design. Fission siblings
+       that land in neighbors within 30 ns are rightly marked but counted as
+       accidental marks (about 300 sibling pairs in 10\ :sup:`6` records,
+       beyond 3 standard deviations of 10\ :sup:`4` accidentals), and a
+       pile-up flagged source never opens a window, so its injected
+       cross-talk is not marked (about 18 % of records carry pile-up at
+       400 kcps).
+     - high
+     - A mark is expected only where the injected record's source
+       qualifies. The accidental fraction is counted on independent neutrons
+       and predicted from the coverage of their neighbors' source windows in
+       the generated stream. Sibling marks are checked against the model
+       only.
+     - ``measure-filter_crosstalk`` (flags at the discriminator's rates)
+   * - F4
+     - A FIFO of *N* records with ``m_axis_tready`` low holds *N* - 1 records
+       and one is in the judge, which leaves one free entry for one accepted
+       record. A rule of room for every record already accepted keeps
+       ``s_axis_tready`` high, and a further record is accepted with no entry
+       left, so it is lost or overwrites the unsent head.
+     - high
+     - ``s_axis_tready`` is high only while the free entries cover every
+       accepted and unstored record (a held first beat counts) plus one more,
+       from registered state. The specification gives the depth that follows
+       from ``L_FILTER``.
+     - ``filter_output_stall`` (output held low for 100,000 clocks with
+       records back to back), the filter's proof of no overflow and no loss at
+       a small depth (``make formal``)
+   * - F5
+     - The system target asks that without the filter the doubles exceed
+       those of a source without cross-talk by more than 5 standard
+       deviations. The analyzer's default ``PREDELAY`` of 16 samples (32 ns)
+       keeps cross-talk 3 to 20 ns late out of the R+A gate, so cross-talk
+       adds no doubles and a correct filter fails the target.
+     - high
+     - The system measurement sets ``PREDELAY`` = 1 sample and ``GATE`` = 32
+       samples with neutrons selected, so cross-talk falls in the R+A gate.
+     - ``measure-filter_system``
