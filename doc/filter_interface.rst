@@ -153,7 +153,7 @@ previous record of the order check and puts the framing into its first-beat
 state.
 
 ``s_axis_tready`` is taken from a register, so it is still low in clock 0
-and rises in clock 1. A beat offered in clock 0 is therefore transferred in
+and rises in clock 1. ``m_axis_tvalid`` is low in clock 0. A beat offered in clock 0 is therefore transferred in
 clock 1. An APB transfer whose setup phase is in clock 0 completes normally,
 and an APB transfer that was under way when reset was asserted is abandoned.
 The first record after a reset is judged as the first record after
@@ -333,7 +333,8 @@ State, order and chains
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The state of the rules is the 16 channel deadlines, the veto deadline, each
-open or closed, and the time key of the previous enabled record. Every
+open or closed, and the time key of the previous enabled record, on any
+channel, a veto channel included. Every
 enabled record is judged against the state that every earlier record left,
 never against its own update, and then applies its own update:
 
@@ -605,7 +606,7 @@ Register map
      - [31:0] vetoed records of channel *c*, saturating
 
 Every other address is unmapped. The sticky bits are set by their events and
-cleared by writing one to them. A write of one to a sticky bit in the clock
+cleared by writing one to them, in a byte that ``pstrb`` enables. A write of one to a sticky bit in the clock
 in which its event sets it leaves it set. ``irq`` is high in every clock
 after one in which a sticky bit and its mask bit are both set.
 
@@ -623,7 +624,7 @@ Counters
 Every global counter is 64 bits, read as two words. Reading the low word
 returns the low 32 bits and copies the high 32 bits of the same counter, in
 the same clock, into a holding register that every counter shares. Reading
-the high word returns the holding register. So a low read followed by a high
+the high word returns the holding register, which reset clears. So a low read followed by a high
 read of the same counter gives one consistent value. Counters are cleared
 only by reset and wrap at 2\ :sup:`64`.
 

@@ -1,0 +1,1 @@
+dv/filter/slk_tb_filter_netlist.sv
