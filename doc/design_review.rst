@@ -446,7 +446,7 @@ its directed cases with ``make test-filter_<case>``, and its measurements with
        accepted and unstored record (a held first beat counts) plus one more,
        from registered state. The specification gives the depth that follows
        from ``L_FILTER``.
-     - ``filter_output_stall`` (output held low for 100,000 clocks with
+     - ``filter_output_hold`` (output held low for 100,000 clocks with
        records back to back), the filter's proof of no overflow and no loss at
        a small depth (``make formal``)
    * - F5

@@ -3002,3 +3002,754 @@ With ``--jobs 2`` on the shared machine under a load of about 25, the
 baselines of the six tests took 6 minutes of wall time and the 30 rows
 took 27 minutes, each row from 65 to 174 seconds including its own
 Verilator build.
+
+Cross-talk and veto filter
+--------------------------
+
+The filter is verified at the ports of ``slk_filter_top`` by its own
+testbench, ``slk_tb_filter_top``, and the transaction-level model in
+``slk_model.filter``. Both are written from the filter's interface
+specification. For each case the case builder writes the register commands
+and the stream beats, each with the earliest clock at which it may go, and runs
+the model on a plan of the case to judge every access, so a refused write is
+given as ``WE``, a refused read as ``RE`` and the others as ``W`` and ``RL``.
+A case also says which of its writes it means to be refused, and the builder
+writes no command file when the model judges one of them otherwise. Where a
+case draws its timing at random (source gaps or output back-pressure), the
+builder plans it four more times with other draws and refuses the case when
+any access would be judged differently.
+
+The testbench replays the commands and beats. Its source honours
+``s_axis_tready`` and can hold beats back by random gaps, and its sink drives
+``m_axis_tready`` at random with long stalls, held low or held high as the
+commands say. The testbench logs every beat the filter takes and every beat it
+sends, each with its clock, every completed APB access, every change of
+``irq`` and every change of either ready. The checker then runs the model on
+what the filter received and compares the output records, every read, every
+``pslverr``, every ``irq`` change and ``s_axis_tready`` in every clock. A run
+passes only when the simulator, the testbench and the checker all pass. The
+bound checkers of ``rtl/slk_filter_checkers.f`` are compiled into every team
+simulator and Verilator run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - What it runs
+   * - ``make test``
+     - the filter's cases with the other tests
+   * - ``make test-filter``
+     - every filter case on both simulators and both seeds, with its check
+   * - ``make test-filter_<case>``
+     - one case on its simulators and seeds, for example
+       ``make test-filter_enable_offsets``
+   * - ``make check-filter_<case>-<simulator>-<seed>``
+     - one run and its check
+   * - ``make test-filter-icarus``
+     - every case of the default build at seed 1 on Icarus through a
+       written-out netlist
+
+The case files are written into ``build/filter/cases/<case>/`` by
+``python -m slk_model.filter.cases <case> <folder>``, and
+``python -m slk_model.filter.cases list`` names the cases. A run leaves
+``run.log``, ``filter_apb.txt``, ``beats_log.txt``, ``out_beats.txt``,
+``ready_log.txt``, ``irq.txt``, the checker's log
+``slk_model.filter.check.log``, links to the case files and ``result`` in
+``build/test/filter_<case>/<simulator>/<seed>/``. The whole set of directed
+cases on both simulators took 5.5 processor-minutes from an empty build
+folder, the two Verilator builds included.
+
+Model and checker
+~~~~~~~~~~~~~~~~~
+
+The model frames the transferred beats by the specification's three states,
+judges every record in its arrival clock *a* and every APB access in its
+``pready`` clock *p*, in clock order, and applies a write from clock *p* + 1.
+A record takes ``ENABLE`` and the settings of clock *a*. The judge keeps the 16
+channel deadlines, the veto deadline and the previous enabled key as Python
+integers, and judges every enabled record against the state that the earlier
+records left before applying its own update. Each count and sticky bit is kept
+as the list of its event clocks, so a register read with ``pready`` in clock
+*p* holds every event of clock *e* with *e* + ``L_COUNT`` <= *p* - 1. The
+output side comes from the log: a record's FIFO entry is freed and
+``RECORDS_OUT`` counts in the clock its second output beat was transferred.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - What the checker requires
+   * - outputs
+     - the records that leave are the records that arrived, in order, less the
+       dropped ones, every bit equal but ``CROSSTALK`` and ``VETOED``, which
+       the model sets. A record still inside when a reset falls may be
+       missing, and no other.
+   * - latency
+     - every first output beat no earlier than *a* + ``L_FILTER``. When the
+       previous record's second beat left by *a* + ``L_FILTER`` - 1, the first
+       beat goes in the first clock from *a* + ``L_FILTER`` with
+       ``m_axis_tready`` high, and when that is *a* + ``L_FILTER`` and the
+       ready is high in the next clock too, the second beat goes then.
+   * - input ready
+     - ``s_axis_tready`` in every clock as the credit rule gives it, from the
+       free FIFO entries and the accepted records not yet stored or dropped at
+       the end of the clock before, a held first beat counting one
+   * - reads and errors
+     - every read value and every ``pslverr``, with the lock of the write
+       rules taken from the logged arrival clocks
+   * - ``irq``
+     - every change, high in each clock after one with a sticky bit and its
+       mask bit set
+   * - conservation
+     - ``RECORDS_IN`` = ``RECORDS_OUT`` + ``DROPPED`` + the records inside, on
+       the model's totals at the end of every reset segment, and exactly
+       ``RECORDS_IN`` = ``RECORDS_OUT`` + ``DROPPED`` on the counters read at
+       the end of every case once the stream has gone quiet
+   * - source
+     - the beats taken are those of ``beats.txt`` in order, none before its
+       clock, and all of them by the end of the run
+
+The checker also prints how often the run reached the events of the cover
+list (lines starting with ``check: cover``), counted by the model.
+
+Where the specification leaves a reading open, the model takes the following
+one. Each is a question to settle in the specification.
+
+* ``IDLE`` counts a record as inside up to and including the clock of its
+  second output beat's transfer, *a* + ``L_JUDGE`` for a dropped record, and
+  the clock of the beat that discards a first beat.
+* A sticky bit whose clearing write has ``pready`` in *e* + ``L_COUNT`` - 1
+  stays set, because the event shows in the clock the write takes effect. A
+  write with ``pready`` in *e* + ``L_COUNT`` clears it.
+* A ``STATUS`` write clears only the sticky bits in the bytes that ``pstrb``
+  enables.
+* A record on a veto channel takes part in the order check and becomes the
+  previous key, like every enabled record.
+* The counters' holding register reads 0 after reset until the first low read.
+* Beyond the clocks in the latency row, the output timing under
+  back-pressure is not fixed, so the checker requires only order and content
+  there.
+
+Testbench modules
+~~~~~~~~~~~~~~~~~
+
+The filter's testbench uses the block's sequencer and the companion blocks'
+APB master and loggers. It has its own source and sink, because the
+companion bench's source fails when ``tready`` falls and the block's sink
+fails on time stamps that go back, which an order-error case sends on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Role
+   * - ``slk_tb_filter_top``
+     - clock, ``slk_filter_top``, cycle limit, progress, error limit of 100,
+       end of run and verdict. The run ends once the commands are done, the
+       source is empty and ``m_axis_tvalid`` has been low for 17 clocks.
+   * - ``slk_tb_sequencer``
+     - reads ``cmds.txt``, owns ``rst_n`` and the clock count *t*, gives
+       every access 4 clocks and drives the sink's ready percentage from
+       ``READY``
+   * - ``slk_tb_companion_apb_master``
+     - APB transfers that wait for ``pready``, check exactly 2 wait states
+       and ``pslverr``, randomize ``pprot`` and write ``filter_apb.txt``
+   * - ``slk_tb_filter_source``
+     - offers each beat of ``beats.txt`` from its clock on and holds it until
+       ``s_axis_tready`` takes it. After each transfer it holds the next beat
+       back by 1 to *n* clocks with the probability that ``source.txt``
+       gives.
+   * - ``slk_tb_filter_sink``
+     - ``m_axis_tready`` high with the commanded probability, with stalls of
+       16 to 256 clocks between 0 and 100 %, writes ``out_beats.txt`` and
+       ``ready_log.txt``, and checks that a stalled beat holds
+   * - ``slk_tb_beat_logger``, ``slk_tb_irq_logger``
+     - write ``beats_log.txt`` and ``irq.txt``
+   * - ``slk_tb_apb_monitor``, ``slk_tb_filter_port_monitor``
+     - concurrent assertions and cover points on the ports, bound in by
+       ``slk_tb_filter_bind.sv``
+   * - ``slk_tb_filter_cover``
+     - cover points of the rules, judged from the ports (see `Cover points`_)
+   * - ``slk_tb_filter_netlist``
+     - ``slk_filter_top`` wrapper around the netlist that Yosys writes for
+       Icarus
+
+Files
+~~~~~
+
+The clock count *t* is the specification's clock number. It restarts at 0
+after every ``RESET``, and every log gets a line ``RESET`` when a commanded
+reset starts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Written by
+     - Contents
+   * - ``cmds.txt``
+     - case builder
+     - the block's command language with the filter's addresses
+   * - ``beats.txt``
+     - case builder
+     - ``<t> <tlast> <tdata>`` per beat, the earliest clock of the beat
+   * - ``source.txt``
+     - case builder
+     - ``gaps <percent> <longest>``, the source's random gaps
+   * - ``case.json``
+     - case builder
+     - name, seed, what the case covers, the count width of its build and the
+       clocks it marks
+   * - ``filter_apb.txt``
+     - testbench
+     - one line per access, as in the gain engine's ``gain_apb.txt``
+   * - ``beats_log.txt``, ``out_beats.txt``
+     - testbench
+     - ``<t> <tlast> <tdata>`` per beat taken and per beat sent
+   * - ``ready_log.txt``
+     - testbench
+     - ``<t> <s_axis_tready> <m_axis_tready>`` in clock 0, whenever either
+       changes, and in the last clock of the run
+   * - ``irq.txt``
+     - testbench
+     - ``<t> <level>`` whenever ``irq`` in clock *t* differs from the clock
+       before
+
+A record's arrival clock is the clock of its second beat. With no gaps and
+``s_axis_tready`` high, a record placed at clock *a* arrives exactly then,
+because ``s_axis_tready`` does not fall with the output ready at one record
+every two clocks. A case places a write's ``pready`` in a chosen clock by
+starting the write 3 clocks before it.
+
+Checks on every run
+~~~~~~~~~~~~~~~~~~~
+
+These checks do not depend on the model. The bus-functional models make them
+procedurally, so Icarus makes them too, and the monitors repeat them as
+concurrent assertions on the team simulator and Verilator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interface
+     - Check
+   * - input files
+     - every line of ``cmds.txt``, ``beats.txt`` and ``source.txt`` parses,
+       ``END`` is present, and no beats are left in a segment the run never
+       reached
+   * - APB
+     - ``pready`` after exactly 2 wait states, ``pready`` and ``pslverr`` only
+       in an access phase and low in reset, ``pslverr`` as ``W``, ``WE`` or
+       ``RE`` expects, and known read data
+   * - input stream
+     - ``s_axis_tready`` low in every clock with ``rst_n`` low and in clock 0,
+       known out of reset, no beat taken in reset, and the source's beat held
+       while ``s_axis_tready`` is low
+   * - output stream
+     - ``m_axis_tvalid`` low in reset and in clock 0, a beat held with its
+       data and ``m_axis_tlast`` while ``m_axis_tready`` is low,
+       ``m_axis_tlast`` on every second beat, and known data in a valid beat
+   * - ``irq``
+     - low in every clock with ``rst_n`` low, never unknown
+   * - whole run
+     - the cycle limit (``+max_clocks``) is not reached, fewer than 100
+       errors, and every write to the logs succeeded
+
+The reset checks start at the second clock edge after power-up, before which
+no flop has seen the reset. In a commanded reset they hold from its first
+clock, so the filter must take its outputs low with ``rst_n`` itself.
+
+Cases
+~~~~~
+
+Every case below runs in ``make test`` on the team simulator and on Verilator
+with seeds 1 and 2. The seeds change the random start state of
+``slk_filter_top`` on the team simulator, Verilator's start values, ``pprot``,
+the source's gaps and the sink's draws. The case files are the same for every
+seed. Every field the filter ignores carries random bits, so the checker sees
+that they pass unchanged. Each case ends by letting every record leave and
+reading ``STATUS`` and every counter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Covers
+   * - ``filter_registers``
+     - every register's reset value with the holding register read first,
+       settings written with every bit and read back, partial and zero
+       ``pstrb``, actions that would store 3 whole and through the strobes,
+       read-only words written with every byte and with none, unmapped and
+       misaligned addresses, settings refused while enabled, counter words
+       read low then high, high alone and low of one counter before the high
+       of another under traffic
+   * - ``filter_first_clock``
+     - a beat and an APB access in clock 0 after the power-up reset, after a
+       commanded reset of 16 clocks, after one of one clock and after one
+       that abandons a write
+   * - ``filter_window_ends``
+     - *T* - *T*\ :sub:`source` equal to the window and one above it for both
+       rules, with the reset windows, with wide ones, with deadlines that
+       carry out of the low 35 bits, and with both windows at 0xFFFFFFFF just
+       below the largest key, records two and four clocks apart
+   * - ``filter_window_zero``
+     - ``XT_WINDOW`` = 0 and ``VETO_WINDOW`` = 0, so only a record with its
+       source's own key is marked
+   * - ``filter_key_split``
+     - keys whose low 35 bits and high bits compare the other way, for the
+       order check and both windows, and keys apart only in
+       ``TIMESTAMP_EXT``
+   * - ``filter_equal_keys``
+     - equal keys in both channel orders and three records with one key: only
+       the later record is cross-talk, and an equal key is in order
+   * - ``filter_self_neighbor``
+     - a channel in its own mask, judged against the deadline of its
+       channel's earlier source and never its own update, with drop
+   * - ``filter_two_clocks``
+     - neighbors two, three and four clocks apart: a deadline set, replaced,
+       closed by an order error and opened again by the record two clocks
+       before, and a paddle two clocks before a detector record
+   * - ``filter_chain_three``
+     - a chain through three detectors with tag and with drop, a dropped
+       record still opening its window, and chains broken by a gamma and by a
+       pile-up flagged middle record
+   * - ``filter_both_rules``
+     - both rules on one record with each of the nine pairs of actions, and
+       each rule alone under each pair
+   * - ``filter_veto_flags``
+     - a paddle record with each of the 16 flags and with none, under
+       ``VETO_FLAG_REJECT`` of 0x0200 (reset), 0x00E9, 0 and 0xFFFF, the
+       targets with each flag as well
+   * - ``filter_veto_forward``
+     - a detector record just before the paddle's is not vetoed and one just
+       after is, records of veto channels pass unchanged and are neither
+       sources nor targets, a paddle with channel fault opens nothing, and a
+       second veto channel replaces the deadline
+   * - ``filter_order_errors``
+     - an order error on a source, on a plain record and on a paddle record,
+       out-of-order records while disabled and the first after ``ENABLE``,
+       ``ORDER_ERROR`` with ``irq``, cleared through the byte strobes, with
+       the mask set after the bit, and cleared in the clock its event shows
+       and in the clock after
+   * - ``filter_framing``
+     - ``tlast`` on a first beat, a second beat without ``tlast`` with its
+       resync beats, a stray ``tlast`` between records, disabled and
+       enabled, ``FRAME_ERROR`` with ``irq``, ``IDLE`` while a first beat is
+       held, and the sticky bit cleared in the clock a new error shows and in
+       the clock after
+   * - ``filter_enable_offsets``
+     - ``ENABLE`` cleared and set with the ``CTRL`` write's ``pready`` at
+       every clock from 3 before to 5 after a cross-talk record's arrival,
+       with tag and with drop, and the counters read after each group
+   * - ``filter_refused_settings``
+     - every setting refused while enabled, settings writes with ``pready``
+       from *a* + 4 to *a* + 7 after ``ENABLE`` is cleared in an enabled
+       record's arrival clock, a second enabled record extending the lock,
+       and writes taken while only disabled records are in the judge
+   * - ``filter_output_hold``
+     - ``m_axis_tready`` held low for 100,000 clocks with 48 records offered
+       back to back, ``IDLE`` and the counters read while held, then 200
+       records back to back at 50 % ready with stalls
+   * - ``filter_reset_mid_traffic``
+     - resets of 16 clocks and of one with records in the FIFO, in the judge
+       and waiting at the input, and of two clocks with a first beat held,
+       followed by a lone ``tlast`` beat in clock 0
+   * - ``filter_all_masks``
+     - each of the 256 source and target channel pairs under random masks on
+       all 16 channels, with one mask full and one empty, and every channel's
+       counts read
+   * - ``filter_saturation``
+     - a build with 4-bit per-channel counts (``SLK_TB_CHANNEL_COUNT_W``):
+       the ``CROSSTALK`` and ``VETOED`` counts of two channels stop at 15,
+       read before and after, while the global counts go on
+   * - ``filter_random``
+     - six phases of random settings, masks and actions, 1,800 records with
+       random channels, classes and flags, clustered keys, order errors and
+       framing errors, settings refused while enabled, with 30 % source gaps
+       of up to 6 clocks and the output ready 60 % of clocks with stalls
+
+Measurement runs
+~~~~~~~~~~~~~~~~
+
+``make measure-filter`` runs four filter-only streams and one system stream on the
+team simulator, checks each run against the filter model (and the system run
+against the analyzer model too), and then prints every figure of the filter's
+plan with PASS or MISS. A figure that misses its target, a run that fails its
+model check, or a log that can't be read fails its make target. Each figure has
+a target of its own, listed in the tables below, and ``make measure`` includes
+them all.
+
+Stimulus
+^^^^^^^^
+
+The generator (``python -m slk_model.filter.generator``) draws a 4 x 4 array of
+detectors with edge neighbors. Every detector sees 100 kcps of independent
+neutrons and 300 kcps of gammas. Fission chains arrive at 40 kHz with the
+Cf-252 multiplicity distribution, each neutron detected with probability 0.3
+in a random detector after an exponential delay of 20 ns. Every detected
+neutron, cross-talk included, is followed with probability 10 % by a neutron
+in a random neighbor, 3 to 20 ns later. A veto paddle on channel 15 sees muons
+at 2 kcps, each followed by a Poisson burst (mean 3) of neutrons in other
+detectors within 1 us. Muon records carry flag sets from a fixed cycle of 20:
+6 clean, 11 clipped, saturated or piled up, and 3 with ``CHANNEL_FAULT``, two of
+which also carry other flags. A stream can hold several segments, each starting at a
+lower time than the one before, as after a sync load.
+
+Flags follow from the pulses of each channel under the discriminator's
+measurement configuration (``PRE`` 8, ``LONG`` 200, ``HOLDOFF`` 16 and
+``TAIL_WINDOW`` 200 samples):
+
+* a pulse within the hold-off after a trigger makes no record;
+* ``PILEUP`` is set on every record whose gate holds a pile-up mark, and a
+  pulse marks pile-up when it rises within 36 samples of the pulse before it;
+* ``SECOND_TRIGGER`` is set when another trigger lies in the gate, and ``RIDING``
+  when the previous trigger is at most 200 samples earlier;
+* ``BAD_SAMPLE`` is set when a pulse above full scale lies in the gate (1 % of
+  amplitudes come from a high tail, so about 0.8 % of records are clipped).
+
+One detector pulse can't saturate an integral under that configuration, so
+``SAT_TAIL`` and ``SAT_TOTAL`` are put on 0.05 % of detector pulses at a chosen
+rate. In the streams about 5 % of detector records carry ``PILEUP``, 14 %
+``SECOND_TRIGGER`` and 14 % ``RIDING``. Only ``PILEUP`` of the three is in the
+default ``SOURCE_FLAG_REJECT``, so about 6 % of neutron records fail to open a
+window because of a flag. Every record's origin (independent, fission-chain
+sibling, cross-talk with its source, muon, burst with its muon) is written to
+``origins.txt`` beside the case.
+
+Runs
+^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Stream
+     - Pace
+     - Output ready
+     - Actions (cross-talk, veto)
+   * - ``line``
+     - 26.5 ms in two segments (21 ms, then 5.5 ms after a jump back), 162,198 records
+     - one record every 2 clocks
+     - high
+     - tag, tag
+   * - ``pace4``
+     - 0.5 ms, 3,100 records
+     - one record every 4 clocks
+     - high
+     - tag, tag
+   * - ``random``
+     - 0.5 ms, 3,100 records
+     - offered every 2 clocks
+     - random at 50 %, with the sink's long stalls
+     - drop, tag
+   * - ``stall``
+     - 0.25 ms, 1,517 records
+     - offered every 2 clocks
+     - low for 100,000 clocks from the 1,000th clock of the stream
+     - drop, drop
+   * - ``system``
+     - 3 ms without a paddle, 19,866 records
+     - time stamps sped up 8 times, 14.0 Mcps of neutrons
+     - random at 50 %, with the sink's long stalls
+     - drop, off
+
+Every filter run uses ``XT_WINDOW`` = 960 (30 ns), ``VETO_WINDOW`` = 38,400
+(1.2 us), the reset class and flag masks, ``VETO_CHANNELS`` = channel 15 and the
+``NEIGHBORS`` masks of the whole 4 x 4 array. The paddle sits in the place of
+detector 15, so its records, 30 % of which are of neutron class, would open
+windows on channels 11 and 14 if the filter took a veto channel as a source.
+The ``line`` segment starts 5,000,000 samples below 2^48, so its keys carry into
+``TIMESTAMP_EXT`` in mid-stream. Reads of counters, per-channel counts,
+``NEIGHBORS`` and ``STATUS``, and a refused write of ``XT_WINDOW``, are placed every
+5,000 clocks during traffic.
+
+The system run joins the filter to the multiplicity analyzer by the broadcast
+connection of their specifications. The analyzer selects neutrons with
+``PREDELAY`` = 1 sample, ``GATE`` = 32 samples and ``LONG_DELAY`` = 512 samples, and
+runs one cycle over the whole stream. Records are paced no faster than the
+analyzer's sustained 16 Mcps of events.
+
+Record counts
+^^^^^^^^^^^^^
+
+The statistical figures compare a count with its prediction, so the width of the
+3-sigma band sets the stream length.
+
+* Cross-talk: about 38,000 independent neutron records at a window coverage of
+  about 0.9 % give some 340 accidental marks. The 3-sigma band is then about
+  16 % of the prediction, which resolves a window wrong by about 5 ns of its
+  30 ns.
+* Veto: the same 26.5 ms hold about 156,000 independent records and 48 muons
+  that open the window, so some 340 records fall in veto windows, again a band
+  of about 16 %.
+* System: cross-talk adds about 0.1 doubles for every counted trigger, and the
+  spread of a difference of two streams is about 0.8 times the root of the
+  trigger count. About 5,000 triggers put the excess without the filter near
+  9 standard deviations, well clear of the target's 5.
+
+Results
+^^^^^^^
+
+The latest ``make measure-filter`` gave these figures, all within their targets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Condition
+     - Result
+     - Target
+     - Make target
+   * - ``s_axis_tready`` at line rate
+     - ``line``, both rules on, output ready
+     - never low over 162,198 records
+     - never falls
+     - ``make measure-filter_rate``
+   * - Latency at line rate
+     - ``line``
+     - 6 clocks for all 162,198 records
+     - ``L_FILTER`` (6) for every record
+     - ``make measure-filter_rate``
+   * - ``s_axis_tready`` at the discriminator's pace
+     - ``pace4``, both rules on, output ready
+     - never low over 3,100 records
+     - never falls
+     - ``make measure-filter_rate``
+   * - Latency at the discriminator's pace
+     - ``pace4``
+     - 6 clocks for all 3,100 records
+     - ``L_FILTER`` (6) for every record
+     - ``make measure-filter_rate``
+   * - Records lost, repeated or reordered, random output ready
+     - ``random``
+     - 3,100 in, 3,023 out, 77 removed by the rules, none lost, repeated or reordered
+     - none
+     - ``make measure-filter_rate``
+   * - Records lost, repeated or reordered, output stalled
+     - ``stall``
+     - 1,517 in, 1,476 out, 41 removed, none lost, repeated or reordered, stall of 100,000 clocks
+     - none
+     - ``make measure-filter_rate``
+   * - Conservation
+     - every run, last counter reads
+     - ``RECORDS_IN`` = ``RECORDS_OUT`` + ``DROPPED`` in all five runs, equal to the records sent and received
+     - exact
+     - every ``make measure-filter_*``
+   * - Injected cross-talk marked
+     - ``line``, the source qualifies
+     - 3,753 of 3,753
+     - all
+     - ``make measure-filter_crosstalk``
+   * - Accidental marks on independent neutrons
+     - ``line``
+     - 330 of 38,234 (0.863 %) against 336.3 (0.879 %), -0.34 standard deviations
+     - within 3
+     - ``make measure-filter_crosstalk``
+   * - Burst records vetoed
+     - ``line``, muon without ``CHANNEL_FAULT``
+     - 149 of 149
+     - all
+     - ``make measure-filter_veto``
+   * - Vetoed independent records
+     - ``line``
+     - 332 of 156,313 (0.212 %) against 339.4 (0.217 %), -0.40 standard deviations
+     - within 3
+     - ``make measure-filter_veto``
+   * - APB wait states under full traffic
+     - ``line``, 455 accesses during the stream, 65 of them refused
+     - 2 on every access
+     - at most the specification's 2
+     - ``make measure-filter_host``
+   * - Analyzer against its model on the filter's output
+     - ``system``
+     - 0 mismatches
+     - exact
+     - ``make measure-filter_system``
+   * - Doubles with cross-talk, filtered, against the source without it
+     - ``system``, 4,766 counted triggers
+     - 53 against 17, +0.75 standard deviations
+     - within 3
+     - ``make measure-filter_system``
+   * - Doubles without the filter against the source without cross-talk
+     - ``system``
+     - 544 against 17, +8.64 standard deviations
+     - more than 5
+     - ``make measure-filter_system``
+
+The cross-talk run also found 700 injected cross-talk records whose source
+carries a reject flag, is not of neutron class or made no record. Three of
+them were marked by another source. Of the 1,209 fission-chain records, 71
+were marked, and these marks are checked against the model only. Among the 55
+muons, 31 were clipped, saturated or piled up without a fault and 7 carried
+``CHANNEL_FAULT``.
+The 18 burst records of the faulted muons were not vetoed.
+
+How the predictions are formed
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The accidental share of marks for a channel is the share of that channel's
+live time that the windows of its neighbors' sources cover, taken from the
+generated stream. Live time leaves out the hold-off after each of the channel's
+own records, because no record can start there. The share of plain time would
+overstate the marks by several percent, because the windows of cross-talk sit
+close to those hold-offs. Sibling records are left out of this count.
+
+The vetoed share is 1 - exp(-R W) for each segment, where R is the rate of the
+muons in the stream that open the window and W is ``VETO_WINDOW``. The share
+that the windows really cover is printed beside it as a cross-check.
+
+In the system run the filtered figure is the analyzer's own ``SUM_RA`` -
+``SUM_A``, which must equal the count from the gate definitions over the records
+it took. The two reference figures are counted in the same way from the
+generator's stream with cross-talk and no filter, and from the same source
+generated without cross-talk and filtered by the filter model. The standard
+deviation of each figure comes from 50 batches of counted triggers, and a
+difference uses the root of the sum of squares.
+
+Processor time
+^^^^^^^^^^^^^^
+
+``make -j2 measure-filter`` took 2 minutes 6 seconds of processor time, of which
+about 23 seconds is make reading the Makefile. The ``line`` case takes about 12
+seconds to write, 7 seconds to simulate, 11 seconds to check and about 6 seconds
+for each of its four figures. The system case takes about 11 seconds to write.
+``make test`` also runs the system testbench on Verilator, which took about
+2 minutes 40 seconds of processor time with its build and make's reading of the
+Makefile.
+
+Limits
+^^^^^^
+
+* The paddle takes the place of detector 15 in the filter-only runs, so the
+  cross-talk figure is measured over 15 detectors, not 16.
+* Over 140 short streams the accidental-mark figure of an ideal filter came out
+  0.2 standard deviations low on average, about 2.5 % of the prediction, with
+  the cause not found. In the ``line`` run this is about half a standard
+  deviation.
+* The filtered system doubles exceed the reference by the cross-talk of sources
+  that carry ``PILEUP``, which the rules keep. The standard deviation treats the
+  two streams as independent, although they share most records, so the band is
+  wider than the spread between them.
+* The reference doubles of the system figures come from the models, not from
+  further runs of the RTL.
+* The ``stall`` run holds no muon, so its veto drop action removes nothing.
+
+Icarus
+~~~~~~
+
+``make test-filter-icarus`` writes a flat netlist of ``slk_filter_top`` with
+Yosys, wraps it in ``slk_tb_filter_netlist`` and runs every case of the
+default build at seed 1 on Icarus with the model check. Icarus reads no
+concurrent assertions, so the monitors, the cover module and the bound
+checkers are left out and only the procedural checks and the model check
+apply. The runs are outside ``make test``. The narrow-count case runs only on
+the other two simulators, and the wrapper stops a run that asks for another
+count width.
+
+Cover points
+~~~~~~~~~~~~
+
+``dv/filter/slk_tb_filter_cover.sv`` is bound into ``slk_tb_filter_top`` in
+every team simulator and Verilator run. It follows the framing, the
+registers and the rules from the ports as the specification gives them, so
+a window end or a refused write is judged from the specification and not
+from the design. It carries these cover points as ``cover property``
+statements and prints their counts at the end of the run (lines starting with
+``[tb] cover filter rules``). The port monitor carries the stream cover
+points (``[tb] cover filter ports``). The APB cover points of the block's
+monitor (``cover_read``, ``cover_write``, ``cover_read_error``,
+``cover_write_error``, ``cover_partial_strobe``, ``cover_back_to_back``,
+``cover_access_at_clock_zero``) must be reached in the filter's runs as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Event
+     - Reached by
+   * - ``cover_crosstalk_window_end``, ``cover_veto_window_end``
+     - an enabled record with *T* equal to an open deadline of its neighbors
+       or to the veto deadline
+     - ``filter_window_ends``, ``filter_window_zero``, ``filter_key_split``,
+       ``filter_veto_flags``
+   * - ``cover_crosstalk_beyond_end``, ``cover_veto_beyond_end``
+     - *T* one above such a deadline, and the record not marked by that rule
+     - the same cases
+   * - ``cover_both_rules``
+     - a record that is both cross-talk and vetoed
+     - ``filter_both_rules``, ``filter_window_zero``, ``filter_random``
+   * - ``cover_actions_off_off``, ``cover_actions_off_tag``,
+       ``cover_actions_off_drop``, ``cover_actions_tag_off``,
+       ``cover_actions_tag_tag``, ``cover_actions_tag_drop``,
+       ``cover_actions_drop_off``, ``cover_actions_drop_tag``,
+       ``cover_actions_drop_drop``
+     - both rules on one record under each pair of ``XT_ACTION`` and
+       ``VETO_ACTION``
+     - ``filter_both_rules``
+   * - ``cover_order_error``, ``cover_order_error_source``,
+       ``cover_order_error_veto``
+     - an order error, on a record that is a source, on a paddle record that
+       opens the veto window
+     - ``filter_order_errors``, ``filter_random``, and the first two also
+       ``filter_two_clocks`` and ``filter_key_split``
+   * - ``cover_equal_keys``
+     - a cross-talk record with the previous record's key
+     - ``filter_equal_keys``
+   * - ``cover_self_neighbor``
+     - a record marked by its own channel's deadline
+     - ``filter_self_neighbor``
+   * - ``cover_neighbor_two_clocks``
+     - a record marked by a deadline that a source two clocks before opened
+     - ``filter_two_clocks``, ``filter_both_rules``, ``filter_all_masks``
+   * - ``cover_chain_three``
+     - a record marked by a deadline that a marked record opened
+     - ``filter_chain_three``
+   * - ``cover_frame_early_last``, ``cover_frame_missing_last``,
+       ``cover_frame_stray_between``
+     - ``tlast`` on a first beat, a second beat without ``tlast``, and
+       ``tlast`` on the beat after a complete record
+     - ``filter_framing``, ``filter_reset_mid_traffic``, ``filter_random``
+   * - ``cover_enable_cleared_in_judge``, ``cover_enable_set_in_judge``
+     - a ``CTRL`` write that changes ``ENABLE`` from a clock in which a record
+       (an enabled one, for clearing) is in the judge
+     - ``filter_enable_offsets``, ``filter_refused_settings``
+   * - ``cover_refused_in_judge``
+     - a settings write refused while ``ENABLE`` is 0 and an enabled record
+       is in the judge
+     - ``filter_refused_settings``
+   * - ``cover_channel_saturated``
+     - a cross-talk count past the largest value of its channel count
+     - ``filter_saturation``
+   * - ``cover_credit_limit``
+     - ``s_axis_tvalid`` high and ``s_axis_tready`` low while an output beat
+       waits, the credit at its limit
+     - ``filter_output_hold``, ``filter_reset_mid_traffic``,
+       ``filter_random``
+   * - ``cover_input_stalled``, ``cover_input_stalled_long``
+     - an input beat held by ``s_axis_tready``, for one clock and for 64
+     - ``filter_output_hold``
+   * - ``cover_output_held_long``
+     - an output beat held for 1,000 clocks
+     - ``filter_output_hold``
+   * - ``cover_output_back_to_back``
+     - a record's first output beat in the clock after the previous one's
+       second
+     - most cases
+   * - ``cover_input_at_clock_zero``, ``cover_reset_with_output``
+     - a beat offered in clock 0, and a reset falling while an output beat is
+       offered
+     - ``filter_first_clock``, ``filter_reset_mid_traffic``
+
+Every cover point above was reached in the Verilator runs of the directed
+cases. The Verilator coverage data of these runs is not yet merged by
+``make coverage``, so the filter's line and branch coverage is not measured.
+
+Not covered here
+~~~~~~~~~~~~~~~~
+
+The counters are not run past 2\ :sup:`32` events, so their carry into the
+high word is seen only through the holding register's reads of 0. A reset in
+the middle of an APB access is taken from ``filter_first_clock`` alone, with
+one write. The rate, cross-talk, veto and system targets are measured by the
+filter's measurement cases, not by these.
