@@ -34,6 +34,11 @@ module slk_filter_output_checker
   localparam int unsigned QUEUE_DEPTH = FIFO_DEPTH + 1;
   localparam int unsigned QUEUE_INDEX_W = $clog2(QUEUE_DEPTH);
 
+  // Clocks within which a record leaves while TREADY stays high from its arrival
+  localparam int unsigned BACKLOG_CLOCKS = 2 * (FIFO_DEPTH - 2);
+  localparam int unsigned LEAVE_BOUND = (L_FILTER > BACKLOG_CLOCKS ? L_FILTER : BACKLOG_CLOCKS) + 1;
+  localparam int unsigned AGE_W = $clog2(LEAVE_BOUND + 2);
+
   typedef logic [TALLY_W-1:0] tally_t;
   typedef logic [QUEUE_INDEX_W-1:0] queue_index_t;
 
@@ -61,6 +66,12 @@ module slk_filter_output_checker
   logic         [FILTER_RECORD_W-1:0] head_record;
   logic         [  FILTER_BEAT_W-1:0] head_beat;
   logic                               second_beat_q;
+
+  // Age of each stored record since its arrival, and TREADY high in every clock since
+  logic         [      L_JUDGE-1:0] ready_history_q;
+  logic         [        AGE_W-1:0] age_q           [QUEUE_DEPTH];
+  logic                             ready_since_q   [QUEUE_DEPTH];
+  logic         [  QUEUE_DEPTH-1:0] live;
 
   // Clock 0
   logic                               in_reset_q;
@@ -112,6 +123,32 @@ module slk_filter_output_checker
     end
   end
 
+  // Follow the age of every stored record
+  // A record is stored L_JUDGE clocks after its arrival, so the ready history covers the
+  // clocks from its arrival to its store.
+  always_comb begin
+    for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
+      live[slot] = tally_t'((slot + QUEUE_DEPTH - int'(head_q)) % QUEUE_DEPTH) < stored_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_history_q <= '0;
+    end else begin
+      ready_history_q <= {ready_history_q[L_JUDGE-2:0], m_axis_tready};
+    end
+    for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
+      if (store && tail_q == queue_index_t'(slot)) begin
+        age_q[slot] <= AGE_W'(L_JUDGE + 1);
+        ready_since_q[slot] <= &ready_history_q && m_axis_tready;
+      end else begin
+        if (age_q[slot] != '1) age_q[slot] <= age_q[slot] + 1'b1;
+        ready_since_q[slot] <= ready_since_q[slot] && m_axis_tready;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     in_reset_q <= !rst_n;
   end
@@ -151,6 +188,9 @@ module slk_filter_output_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && hold |-> stored_q + pending_q < tally_t'(FIFO_DEPTH))
   else $error("output: first beat taken with no FIFO entry left for its record");
+
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> stored_q < tally_t'(FIFO_DEPTH))
+  else $error("output: every FIFO entry holds a record, with none left for a held first beat");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && store |-> stored_q < tally_t'(FIFO_DEPTH) || sent)
@@ -200,6 +240,13 @@ module slk_filter_output_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && sent && stored_q > tally_t'(1) |=> m_axis_tvalid && !m_axis_tlast)
   else $error("output: next record not sent in the clock after the previous one left");
+
+  // Leave within the bound while TREADY stays high
+  for (genvar slot = 0; slot < QUEUE_DEPTH; slot++) begin : g_leave
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n && live[slot] && ready_since_q[slot] |-> age_q[slot] <= AGE_W'(LEAVE_BOUND))
+    else $error("output: record not gone %0d clocks after its arrival with TREADY high", LEAVE_BOUND);
+  end
 
   // Status and strobes
   assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> record_out == record_out_q)
