@@ -36,6 +36,7 @@ GAIN_DIRECTED := \
 	reset_mid_traffic:80000 \
 	refused_writes_in_update:20000 \
 	uncapped_steps:400000 \
+	full_batch_imbalance:150000 \
 	run_guard_release:20000 \
 	readout_stall_spacing:60000 \
 	reset_mid_access:20000

@@ -691,6 +691,54 @@ def uncapped_steps(seed=1):
     return test
 
 
+@case
+def full_batch_imbalance(seed=1):
+    test = Case("full_batch_imbalance", seed)
+    test.meta["checks"] = ["a batch of 2^15 records all on one side, e = -32768 and e = +32768",
+                           "the step |e| x 255 with no shift and no cap", "both moves raise the code, so a "
+                           "magnitude off by one shows in the code as well as in the fraction"]
+    channel, peak, half_width = 11, -70000, 3000
+    settle = 64
+    size = 1 << 15
+    step = size * 255
+
+    # Start from code 0, so that both batches raise the code without a clamp
+    test.globals(settle=settle)
+    test.channel(channel, peak=peak, half_width=half_width, code_min=0, code_max=0xFFFF, code=0)
+
+    # Fill one batch on each side, e = -32768 with POLARITY 0 and e = +32768 with POLARITY 1
+    plans = ((0, size, 0), (1, 0, size))
+    reads = []
+    for polarity, left, right in plans:
+        test.ctrl(False)
+        test.track(0)
+        start(test, track=1 << channel, polarity=polarity, batch_log2=15, loop_gain=255, loop_shift=0,
+              max_step=0xFFFFFF, settle=settle, deadband=0, run_limit=0)
+        test.batch(channel, peak, half_width, left, right, start=test.clock + settle, busy=1.0)
+        test.after_stream(spec.L_UPDATE + 8)
+        reads.append((test.read(address(channel, spec.LAST)), test.read(address(channel, spec.CODE))))
+        test.read(address(channel, spec.STATE))
+        test.read(spec.COUNTER_OFFSET["UPDATES"])
+    test.read(spec.STATUS)
+
+    # Check the planned reads against the step rule
+    model = test.plan()
+    counts = model.counters()
+    if counts["SETTLE_SKIPS"] or counts["OUT_OF_WINDOW"] or model.sticky & spec.LIMIT:
+        raise ValueError("full_batch_imbalance: a record was skipped or out of window, or an update was clamped")
+    accumulator = 0
+    for (polarity, left, right), (last, code) in zip(plans, reads):
+        accumulator += step
+        want_code = accumulator >> spec.FRACTION_BITS | (accumulator & 0xFF) << 16
+        if last.expect != left | right << 16 or code.expect != want_code:
+            raise ValueError(f"full_batch_imbalance: LAST {last.expect:#x} and CODE {code.expect:#x}, planned "
+                             f"{left | right << 16:#x} and {want_code:#x}")
+        log(f"full_batch_imbalance: POLARITY {polarity}, L {left}, R {right}, e = {right - left:+d}, "
+            f"step {step:#x}, CODE reads {want_code:#06x} after it")
+    test.finish()
+    return test
+
+
 # Settle
 @case
 def settle_edges(seed=1):
