@@ -108,36 +108,37 @@ module slk_analyzer_gates_checker
     end
   end
 
-  // The disable condition reads rst_n after the clock edge, which leaves the last clock of
-  // a reset live. Every attempt therefore also needs rst_n as sampled, and an attempt that
-  // looks back needs the clocks it reads out of reset.
+  // The disable condition reads rst_n and enable after the clock edge, which leaves the
+  // last clock of a reset and the last disabled clock live. Every attempt therefore also
+  // needs rst_n, and enable where it disables, as sampled, and an attempt that looks back
+  // needs the clocks it reads out of reset.
 
   // Triggers in order, each once
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && trigger_ready |-> trigger_valid && enable)
   else $error("gates: trigger popped while empty or disabled");
 
   assert property (@(posedge clk) disable iff (!rst_n || !enable)
-      rst_n && trigger_pop |-> trigger_index == next_trigger_q)
+      rst_n && enable && trigger_pop |-> trigger_index == next_trigger_q)
   else $error("gates: trigger %0d taken, %0d expected", trigger_index, next_trigger_q);
 
   // Taps follow their own reader and never pass the trigger
-  assert property (@(posedge clk) disable iff (!rst_n || !enable) rst_n |-> index_wrong == '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !enable) rst_n && enable |-> index_wrong == '0)
   else $error("gates: tap index differs from its position (taps %b)", index_wrong);
 
-  assert property (@(posedge clk) disable iff (!rst_n || !enable) rst_n |-> pop_empty == '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !enable) rst_n && enable |-> pop_empty == '0)
   else $error("gates: tap popped while empty (taps %b)", pop_empty);
 
-  assert property (@(posedge clk) disable iff (!rst_n || !enable) rst_n |-> pop_at_trigger == '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !enable) rst_n && enable |-> pop_at_trigger == '0)
   else $error("gates: tap stepped at or past its trigger (taps %b)", pop_at_trigger);
 
-  assert property (@(posedge clk) disable iff (!rst_n || !enable) rst_n |-> beyond_trigger == '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !enable) rst_n && enable |-> beyond_trigger == '0)
   else $error("gates: tap beyond trigger %0d (taps %b)", current_index, beyond_trigger);
 
-  assert property (@(posedge clk) disable iff (!rst_n || !enable) rst_n |-> beyond_reader == '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !enable) rst_n && enable |-> beyond_reader == '0)
   else $error("gates: tap beyond the next trigger %0d (taps %b)", next_trigger_q, beyond_reader);
 
   // Stopped taps in gate order, counts within the entries held
-  assert property (@(posedge clk) disable iff (!rst_n || !enable) rst_n && capture |-> !slk_ptr_before(
+  assert property (@(posedge clk) disable iff (!rst_n || !enable) rst_n && enable && capture |-> !slk_ptr_before(
       position[TAP_RA_ENTER], position[TAP_RA_LEAVE]
   ) && !slk_ptr_before(
       position[TAP_A_ENTER], position[TAP_A_LEAVE]
@@ -153,23 +154,23 @@ module slk_analyzer_gates_checker
     );
 
   assert property (@(posedge clk) disable iff (!rst_n || !enable)
-      rst_n && capture |-> ra_span < HISTORY_PTR_W'(DEPTH) && a_span < HISTORY_PTR_W'(DEPTH))
+      rst_n && enable && capture |-> ra_span < HISTORY_PTR_W'(DEPTH) && a_span < HISTORY_PTR_W'(DEPTH))
   else $error("gates: trigger %0d spans %0d and %0d entries", current_index, ra_span, a_span);
 
   assert property (@(posedge clk) disable iff (!rst_n || !enable)
-      rst_n && result_valid |-> result_ra < MULTIPLICITY_W'(DEPTH)
+      rst_n && enable && result_valid |-> result_ra < MULTIPLICITY_W'(DEPTH)
       && result_a < MULTIPLICITY_W'(DEPTH))
   else $error("gates: multiplicities %0d and %0d exceed the history", result_ra, result_a);
 
   // Bins are the capped multiplicities
   assert property (@(posedge clk) disable iff (!rst_n || !enable)
-      rst_n && ra_valid |-> ra_bin < BIN_INDEX_W'(MULT_BINS)
+      rst_n && enable && ra_valid |-> ra_bin < BIN_INDEX_W'(MULT_BINS)
       && (result_ra >= MULTIPLICITY_W'(MULT_BINS) ? ra_bin == BIN_INDEX_W'(MULT_BINS - 1)
       : ra_bin == BIN_INDEX_W'(result_ra)))
   else $error("gates: R+A bin %0d for multiplicity %0d", ra_bin, result_ra);
 
   assert property (@(posedge clk) disable iff (!rst_n || !enable)
-      rst_n && a_valid |-> a_bin < BIN_INDEX_W'(MULT_BINS)
+      rst_n && enable && a_valid |-> a_bin < BIN_INDEX_W'(MULT_BINS)
       && (result_a >= MULTIPLICITY_W'(MULT_BINS) ? a_bin == BIN_INDEX_W'(MULT_BINS - 1)
       : a_bin == BIN_INDEX_W'(result_a)))
   else $error("gates: A bin %0d for multiplicity %0d", a_bin, result_a);
@@ -180,19 +181,19 @@ module slk_analyzer_gates_checker
   else $error("gates: increment offered without a counted result");
 
   assert property (@(posedge clk) disable iff (!rst_n || !enable)
-      rst_n && ra_valid && !ra_ready |=> ra_valid && $stable(
+      rst_n && enable && ra_valid && !ra_ready |=> ra_valid && $stable(
       ra_bin
   ))
   else $error("gates: R+A offer dropped or changed before it was taken");
 
   assert property (@(posedge clk) disable iff (!rst_n || !enable)
-      rst_n && a_valid && !a_ready |=> a_valid && $stable(
+      rst_n && enable && a_valid && !a_ready |=> a_valid && $stable(
       a_bin
   ))
   else $error("gates: A offer dropped or changed before it was taken");
 
   assert property (@(posedge clk) disable iff (!rst_n || !enable)
-      rst_n && result_valid && result_counted && !(ra_fire || a_fire) |=> $stable(
+      rst_n && enable && result_valid && result_counted && !(ra_fire || a_fire) |=> $stable(
       result_ra
   ) && $stable(
       result_a
@@ -201,11 +202,11 @@ module slk_analyzer_gates_checker
 
   // Each counted trigger handed over once
   assert property (@(posedge clk) disable iff (!rst_n || !enable)
-      rst_n |-> ra_taken_q - done_q <= TALLY_W'(1'b1) && a_taken_q - done_q <= TALLY_W'(1'b1))
+      rst_n && enable |-> ra_taken_q - done_q <= TALLY_W'(1'b1) && a_taken_q - done_q <= TALLY_W'(1'b1))
   else $error("gates: %0d R+A and %0d A increments for %0d results", ra_taken_q, a_taken_q, done_q);
 
   assert property (@(posedge clk) disable iff (!rst_n || !enable)
-      rst_n && gate_done |-> ra_taken_q == done_q + TALLY_W'(1'b1) && a_taken_q == done_q + TALLY_W'(1'b1)
+      rst_n && enable && gate_done |-> ra_taken_q == done_q + TALLY_W'(1'b1) && a_taken_q == done_q + TALLY_W'(1'b1)
       && gate_result.ra == $past(
       result_ra
   ) && gate_result.a == $past(
@@ -214,7 +215,7 @@ module slk_analyzer_gates_checker
   else $error("gates: result reported without both increments or with other counts");
 
   assert property (@(posedge clk) disable iff (!rst_n || !enable)
-      rst_n |-> counted_taken_q - done_q == TALLY_W'(current_valid && current_counted)
+      rst_n && enable |-> counted_taken_q - done_q == TALLY_W'(current_valid && current_counted)
       + TALLY_W'(result_valid && result_counted) + TALLY_W'(gate_done))
   else $error("gates: %0d counted triggers taken, %0d finished", counted_taken_q, done_q);
 

@@ -117,9 +117,10 @@ module slk_analyzer_input_checker
   assert property (@(posedge clk) s_axis_tready == rst_n)
   else $error("input: s_axis_tready is not rst_n");
 
-  // The disable condition reads rst_n after the clock edge, which leaves the last clock of
-  // a reset live. Every attempt therefore also needs rst_n as sampled, and an attempt that
-  // looks back needs the clocks it reads out of reset.
+  // The disable condition reads rst_n and enable after the clock edge, which leaves the
+  // last clock of a reset and the last disabled clock live. Every attempt therefore also
+  // needs rst_n, and enable where it disables, as sampled, and an attempt that looks back
+  // needs the clocks it reads out of reset.
 
   // Framing
   assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> frame_state != 2'd3)
@@ -169,18 +170,18 @@ module slk_analyzer_input_checker
   else $error("input: history written without a selected record");
 
   assert property (@(posedge clk) disable iff (!rst_n || !enable)
-      rst_n && event_valid && have_last_q |-> decide_time >= last_time_q)
+      rst_n && enable && event_valid && have_last_q |-> decide_time >= last_time_q)
   else $error("input: stored time %0d before the last stored %0d", decide_time, last_time_q);
 
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && event_valid |-> event_entry.time_units == decide_time[STORED_TIME_W-1:0])
   else $error("input: stored time bits do not match the record");
 
   assert property (@(posedge clk) disable iff (!rst_n || !enable)
-      rst_n && event_valid |-> event_entry.break_mark == (!have_last_q || gap[WIDE_W-1:BREAK_GAP_LOG2] != '0))
+      rst_n && enable && event_valid |-> event_entry.break_mark == (!have_last_q || gap[WIDE_W-1:BREAK_GAP_LOG2] != '0))
   else $error("input: break bit %0d after a gap of %0d units", event_entry.break_mark, gap);
 
   assert property (@(posedge clk) disable iff (!rst_n || !enable)
-      rst_n && event_valid |-> event_entry.counted == (running_delay_q[1] && model_warm_if_stored))
+      rst_n && enable && event_valid |-> event_entry.counted == (running_delay_q[1] && model_warm_if_stored))
   else $error("input: counted bit %0d disagrees with RUNNING and WARM", event_entry.counted);
 
   // WARM from the fourth clock after the record

@@ -76,20 +76,21 @@ module slk_analyzer_rossi_checker
     hits_last_q <= hits_total_q;
   end
 
-  // The disable condition reads rst_n after the clock edge, which leaves the last clock of
-  // a reset live. Every attempt therefore also needs rst_n as sampled, and an attempt that
-  // looks back needs the clocks it reads out of reset.
+  // The disable condition reads rst_n and enable after the clock edge, which leaves the
+  // last clock of a reset and the last disabled clock live. Every attempt therefore also
+  // needs rst_n, and enable where it disables, as sampled, and an attempt that looks back
+  // needs the clocks it reads out of reset.
 
   // Triggers in order, each once
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && trigger_ready |-> trigger_valid && enable)
   else $error("rossi: trigger popped while empty or disabled");
 
   assert property (@(posedge clk) disable iff (!rst_n || !enable)
-      rst_n && trigger_pop |-> trigger_index == next_trigger_q)
+      rst_n && enable && trigger_pop |-> trigger_index == next_trigger_q)
   else $error("rossi: trigger %0d taken, %0d expected", trigger_index, next_trigger_q);
 
   assert property (@(posedge clk) disable iff (!rst_n || !enable)
-      rst_n |-> counted_taken_q - done_q == TALLY_W'(stage_valid && stage_counted)
+      rst_n && enable |-> counted_taken_q - done_q == TALLY_W'(stage_valid && stage_counted)
       + TALLY_W'(hits_valid && hits_counted) + TALLY_W'(rossi_done))
   else $error("rossi: %0d counted triggers taken, %0d finished", counted_taken_q, done_q);
 
@@ -99,16 +100,16 @@ module slk_analyzer_rossi_checker
   else $error("rossi: window slots %b not filled from the newest", window_valid);
 
   assert property (@(posedge clk) disable iff (!rst_n || !enable)
-      rst_n && advance |-> (hit_next & ~window_valid) == '0)
+      rst_n && enable && advance |-> (hit_next & ~window_valid) == '0)
   else $error("rossi: hit in an empty window slot (%b, window %b)", hit_next, window_valid);
 
   assert property (@(posedge clk) disable iff (!rst_n || !enable)
-      rst_n && advance && hit_next[ROSSI_WINDOW-1] |-> &window_valid)
+      rst_n && enable && advance && hit_next[ROSSI_WINDOW-1] |-> &window_valid)
   else $error("rossi: window truncated while not full");
 
   // No hit across a break
   assert property (@(posedge clk) disable iff (!rst_n || !enable)
-      rst_n && advance && stage_break |-> hit_next == '0 ##1 window_valid == ROSSI_WINDOW'(1'b1))
+      rst_n && enable && advance && stage_break |-> hit_next == '0 ##1 window_valid == ROSSI_WINDOW'(1'b1))
   else $error("rossi: break trigger has hits or keeps older events");
 
   // Hits offered one per clock and held until taken
@@ -117,39 +118,41 @@ module slk_analyzer_rossi_checker
   else $error("rossi: hit offered without a counted trigger");
 
   assert property (@(posedge clk) disable iff (!rst_n || !enable)
-      rst_n && hits_valid && hits_counted && hits != '0 |-> rossi_valid)
+      rst_n && enable && hits_valid && hits_counted && hits != '0 |-> rossi_valid)
   else $error("rossi: pending hit not offered");
 
   assert property (@(posedge clk) disable iff (!rst_n || !enable)
-      rst_n && rossi_valid && !rossi_ready |=> rossi_valid && $stable(
+      rst_n && enable && rossi_valid && !rossi_ready |=> rossi_valid && $stable(
       rossi_bin
   ))
   else $error("rossi: hit dropped or changed before it was taken");
 
   assert property (@(posedge clk) disable iff (!rst_n || !enable)
-      rst_n && rossi_valid |-> {1'b0, rossi_bin} < (BIN_INDEX_W + 1)'(ROSSI_BINS))
+      rst_n && enable && rossi_valid |-> {1'b0, rossi_bin} < (BIN_INDEX_W + 1)'(ROSSI_BINS))
   else $error("rossi: bin %0d out of range", rossi_bin);
 
   // One pair per hit taken, at most the window per trigger
-  assert property (@(posedge clk) disable iff (!rst_n || !enable) rst_n |-> rossi_pair == ($past(
+  assert property (@(posedge clk) disable iff (!rst_n || !enable) rst_n && enable |-> rossi_pair == ($past(
       rst_n
+  ) && $past(
+      enable
   ) && $past(
       fire
   )))
   else $error("rossi: pair strobe does not follow the hits taken");
 
   assert property (@(posedge clk) disable iff (!rst_n || !enable)
-      rst_n |-> pairs_q + PAIRS_W'(rossi_pair) <= PAIRS_W'(ROSSI_WINDOW))
+      rst_n && enable |-> pairs_q + PAIRS_W'(rossi_pair) <= PAIRS_W'(ROSSI_WINDOW))
   else $error("rossi: more than %0d pairs for one trigger", ROSSI_WINDOW);
 
   assert property (@(posedge clk) disable iff (!rst_n || !enable)
-      rst_n && rossi_done |-> pairs_q + PAIRS_W'(rossi_pair) == hits_last_q)
+      rst_n && enable && rossi_done |-> pairs_q + PAIRS_W'(rossi_pair) == hits_last_q)
   else
     $error(
         "rossi: %0d pairs for a trigger of %0d hits", pairs_q + PAIRS_W'(rossi_pair), hits_last_q
     );
 
-  assert property (@(posedge clk) disable iff (!rst_n || !enable) rst_n && rossi_truncated |-> rossi_done)
+  assert property (@(posedge clk) disable iff (!rst_n || !enable) rst_n && enable && rossi_truncated |-> rossi_done)
   else $error("rossi: truncation reported apart from its trigger");
 
 endmodule
