@@ -936,6 +936,234 @@ or on both.
      - These check the testbench's own stream source and APB master, which no
        fault of the design can break.
 
+Thirty-two assertions of the analyzer's gate, Rossi and input checkers are
+also disabled while the engine is off, by ``disable iff (!rst_n ||
+!enable)``. ``enable`` is the ``CTRL`` register's output and changes at a
+clock edge like ``rst_n``, so the team simulator, which reads the disable
+condition after the edge, would start an attempt in the last clock before
+``ENABLE`` is set, on state that the engines clear while they are off. Each
+of these assertions therefore takes the sampled ``enable`` into its
+antecedent beside ``rst_n`` (``rst_n && enable && ... |-> ...``), so no
+attempt starts in a disabled clock on either simulator, and the disable
+condition still ends an attempt that a cleared ``ENABLE`` interrupts. The
+Rossi pair check reads the clock before, where the engine forces the strobe
+low while it is off, so its consequent takes ``$past(enable)`` beside
+``$past(rst_n)``. The other look-backs (``$stable`` after a ``|=>``, and the
+gate result against ``$past`` of the result registers) read a clock in which
+the engine was off only when the engine produces output in its first enabled
+clock, which is a fault, so they are left to fail then. Note that the last
+clock before ``ENABLE`` is cleared is still checked on Verilator, which
+samples the disable condition, and not on the team simulator.
+
+All 23 directed cases of the analyzer in ``make test`` (the 22 of the
+32-bit build and ``saturation`` on the narrow build) passed with the changed
+checkers on both simulators with seeds 1 and 2, 92 runs with the model check,
+and none of the analyzer's checkers or monitors reported a failure. Of
+these, ``registers``, ``commands``, ``config_between_cycles``,
+``enable_edges`` and ``gate_edges`` set and clear ``ENABLE`` by writes, and
+``reset_mid_traffic`` clears it by a reset. No case was added that clears
+``ENABLE`` at every clock offset against traffic.
+
+Every row of the discriminator (f001 to f121, f358 and f369) was run again
+on the current checkers, which take the sampled ``rst_n`` into their
+antecedents and end each run at the error limit. The rows ran in three calls
+of ``scripts/mutants.py run --message`` with two and then three copies at a
+time on the shared machine, under a load average of 2 to 51 on 8 cores. The
+unmutated runs of the 13 tests took 22 to 340 seconds on each simulator, and a row took
+36 to 439 seconds for both simulators. The 123 rows took 141 minutes of wall
+time in all. The analyzer's rows (f122 to f239 and f359 to f368) and the gain
+engine's rows (f240 to f357) were not run in this pass. The gain engine's
+rows were last run after the reset gating and the error limit. The
+analyzer's rows were last run before the ``ENABLE`` gating above, and all
+but f216 and the four-state rows f363 to f368 also before the reset gating,
+so their results are those of the older checkers.
+
+The committed RTL has changed under eight rows of the discriminator since
+they were written. Their line now holds other text, and the row's old text
+is either gone or found on more than one line, so the script cannot place
+the fault and records ``line gone`` on both simulators. Twenty-nine other
+rows found their text on a moved line, and the table now gives the new line
+number.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 32 60
+
+   * - Row
+     - Assertion
+     - Line in the committed RTL
+   * - f002
+     - ``baseline: baseline changed without an evaluated quiet sample``
+     - ``settled_q <= two_settled_keep_q;`` is on lines 222 and 235 of
+       ``rtl/slk_baseline.sv``
+   * - f003
+     - ``baseline: noise changed without an evaluated quiet sample``
+     - ``run_q <= '0;`` is on lines 207, 219 and 233
+   * - f004
+     - ``baseline: timers moved on a busy or odd sample``
+     - as f002
+   * - f006
+     - ``baseline: seed left state behind``
+     - ``settle_q <= '0;`` is on lines 205 and 217
+   * - f011
+     - ``conditioner: evaluated sample without an activity beat``
+     - the ``evaluate`` line of ``rtl/slk_conditioner.sv`` now also tests
+       ``in_enable_q``
+   * - f012
+     - ``conditioner: warm-up seed on odd tick %0d``
+     - the ``warmup_seed`` line now also tests ``in_enable_q``
+   * - f044
+     - ``slk_integrator: event sent with nothing held``
+     - ``out_valid_q <= 1'b0;`` is on lines 474 and 478 of
+       ``rtl/slk_integrator.sv``
+   * - f108
+     - ``trigger: armed or hold-off sample %0d not busy``
+     - the ``activity.busy`` line of ``rtl/slk_trigger.sv`` now also tests
+       ``stale_arm_q``
+
+Two rows that used to fire on both simulators no longer fire:
+
+* f007 (``conditioner: beat stream stopped while the channel is on or
+  busy``) fails ``top_overrange_stuck`` on both simulators through the model
+  check, without the message. The checker is bound to ``in_valid_q``, the
+  register that the fault changes, and the assertion now allows the beat
+  stream to stop after a clock in which ``in_valid_q`` is low. The fault
+  stops the stream only after such clocks, so it cannot break the
+  assertion.
+* f016 (``conditioner: top bit reported stuck``) survives
+  ``top_overrange_stuck`` on both simulators. Its cause has not been
+  analyzed.
+
+Every other row gives the result it had before. f030, f091, f092 and f369
+are four-state rows and fire on the team simulator only, and f116, whose
+fault cannot break its assertion, survives on both while its second row
+f358 fires on both.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 8 14 14 12
+
+   * - Checker
+     - Assertions with a row
+     - Rows
+     - Fired on Verilator
+     - Fired on the team simulator
+     - Line gone
+   * - ``slk_baseline_checker``
+     - 6
+     - 6
+     - 2
+     - 2
+     - 4
+   * - ``slk_conditioner_checker``
+     - 10
+     - 10
+     - 6
+     - 6
+     - 2
+   * - ``slk_counters_checker``
+     - 6
+     - 6
+     - 6
+     - 6
+     - 0
+   * - ``slk_event_processor_checker``
+     - 17
+     - 17
+     - 16
+     - 17
+     - 0
+   * - ``slk_integrator_checker``
+     - 14
+     - 14
+     - 13
+     - 13
+     - 1
+   * - ``slk_merger_checker``
+     - 21
+     - 21
+     - 21
+     - 21
+     - 0
+   * - ``slk_pileup_checker``
+     - 6
+     - 6
+     - 6
+     - 6
+     - 0
+   * - ``slk_ram_1r1w_checker``
+     - 1
+     - 1
+     - 1
+     - 1
+     - 0
+   * - ``slk_registers_checker``
+     - 9
+     - 9
+     - 9
+     - 9
+     - 0
+   * - ``slk_threshold_table_checker``
+     - 10
+     - 10
+     - 7
+     - 10
+     - 0
+   * - ``slk_timebase_checker``
+     - 6
+     - 6
+     - 6
+     - 6
+     - 0
+   * - ``slk_trigger_checker``
+     - 16
+     - 17
+     - 15
+     - 15
+     - 1
+   * - all
+     - 122
+     - 123
+     - 108
+     - 112
+     - 8
+
+The fired columns count assertions. Of the 122 assertions of the
+discriminator that have a row, 108 were shown to fire on Verilator and 112 on
+the team simulator with the current checkers, where 118 and 122 had fired
+before. The ten that no longer fire are the eight rows without a line and
+f007 and f016.
+
+The analyzer's and the gain engine's rows keep their earlier results in the
+table. Row counts, by the table as it stands:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 16 16 36
+
+   * - Block
+     - Rows
+     - Fired on Verilator
+     - Fired on the team simulator
+     - Run on the current checkers
+   * - discriminator
+     - 123
+     - 108
+     - 112
+     - all 123
+   * - analyzer
+     - 128
+     - 118
+     - 124
+     - none (results of the checkers before the ``ENABLE`` gating, and for
+       all but f216 and f363 to f368 before the reset gating)
+   * - gain engine
+     - 118
+     - 112
+     - 118
+     - all 118 after the reset gating and the error limit, at an earlier
+       commit
+
 Rows whose fault cannot fail their assertion
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1979,6 +2207,12 @@ register, every counter and every channel's registers.
        ``LOOP_SHIFT`` pairs and both polarities, with imbalances of either
        sign from 2 to 32,766 and codes away from the limits, and
        ``MAX_STEP`` equal to the largest step once
+   * - ``gain_full_batch_imbalance``
+     - two batches of 2\ :sup:`15` records of one channel, every record of
+       the first on the left (*e* = -32,768, ``POLARITY`` 0) and every record
+       of the second on the right (*e* = +32,768, ``POLARITY`` 1), with
+       ``LOOP_GAIN`` 255, ``LOOP_SHIFT`` 0 and ``MAX_STEP`` at its largest
+       value, so each step is the whole product 0x7F8000
    * - ``gain_run_guard_release``
      - an acting batch right after a held channel is released by a
        ``TRACK`` clear and set and by ``ENABLE``, another a few batches
@@ -1993,6 +2227,49 @@ register, every counter and every channel's registers.
      - resets of 16, 1, 3 and 2 clocks falling in the setup clock and in
        each access clock of writes (taken and refused) and reads, each with
        an update in the loop, then reads from clock 0 and an acting batch
+
+With ``BATCH_LOG2`` = 15 a batch can end with all 32,768 records on one side,
+and the loop then receives *e* = ±32,768, whose magnitude needs bit 15 of the
+loop's 16-bit magnitude. ``uncapped_steps`` reaches only ±32,766, so
+``full_batch_imbalance`` adds one batch of each sign on channel 11. The code
+starts at 0 with the limits at 0 and 0xFFFF, and both batches raise it (to
+0x7F80 and then 0xFF00), because a raise shows a magnitude that is one short
+in the integer part of the code as well as in the fraction. The records come
+back to back, so each batch takes 65,536 clocks, and the case ends at clock
+132,148 (cycle limit 150,000). The case generator checks its own plan against
+the model before it writes the files: no record is skipped or out of window,
+no update is clamped, and the model's ``LAST`` and ``CODE`` reads after each
+batch are 32,768 on the intended side and the start code plus 0x7F8000 once
+and twice. It prints one line per batch, for example ``e = -32768, step
+0x7f8000, CODE reads 0x7f80 after it``. The run reads ``LAST``, ``CODE``,
+``STATE`` and ``UPDATES`` after each batch, and the model check compares them,
+both strobes and the final register dump with the model bit for bit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 30
+
+   * - Run
+     - Seed 1
+     - Seed 2
+     - Compared with the model
+   * - team simulator
+     - pass
+     - pass
+     - 191 reads, 30 writes, 4 strobe clocks
+   * - Verilator
+     - pass
+     - pass
+     - 191 reads, 30 writes, 4 strobe clocks
+
+A trial on a copy of the tree, with the loop's magnitude masked to 15 bits
+(a deliberate test bug, so 32,768 becomes 0 and every smaller magnitude is
+kept), fails this case on Verilator with both seeds: the loop checker's and
+the engine checker's accumulator checks fire after each batch, and the model
+check finds 8 mismatches (three ``CODE`` reads, three ``UPDATES`` reads and
+both strobes). ``uncapped_steps`` passes with the same fault, also with both
+seeds. The run's cover point ``slew`` is not reached, which confirms that
+``MAX_STEP`` limited neither step.
 
 Reset during an APB access
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
