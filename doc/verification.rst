@@ -3912,6 +3912,255 @@ Limits
   further runs of the RTL.
 * The ``stall`` run holds no muon, so its veto drop action removes nothing.
 
+Proofs
+~~~~~~
+
+The filter's record path is proven in ``dv/formal/filter/`` with the record
+input and the output unit built as delivered, except that the output FIFO
+holds 3 records (``FIFO_DEPTH`` = 3) instead of 8. The judge cannot be built
+for fewer than 16 channels, so the record path runs a stand-in for it: three
+flop stages that carry each record from the record port to the verdict, with
+the verdict's drop and tag bits free. A separate task proves that the real
+judge, with all 16 channels and every input free, gives its verdicts with
+exactly that timing and carries each record unchanged. No property of the
+record path depends on what the verdict says, so the stand-in hides nothing.
+Reset is applied in the first clock and can come again in any clock.
+``ENABLE``, ``m_axis_tready`` and the input beats are free. You run the
+proofs with ``make formal``, next to the other blocks' proofs.
+
+The harness tells records apart by two fields of the input beats, which the
+filter never reads: the low 4 bits of each beat carry the number of records
+framed since reset, and bit 4 marks one record, chosen freely, which the
+harness follows bit by bit to its output.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Kind
+     - What it proves
+   * - ``filter_path``
+     - k-induction of depth 1
+     - every framed record reaches its verdict once and in order, every kept
+       record leaves once and in order as its two beats with ``TLAST`` on the
+       second, no beat leaves without a kept record, and the followed record
+       leaves with every bit as it came in and its flags as the verdict asked
+   * - ``filter_credit``
+     - k-induction of depth 1
+     - ``s_axis_tready`` follows the credit rule exactly, accepted records
+       never exceed the FIFO, and whole records always leave one entry free
+   * - ``filter_master``
+     - k-induction of depth 1
+     - ``m_axis_tvalid``, ``m_axis_tdata`` and ``m_axis_tlast`` hold while
+       ``m_axis_tready`` is low
+   * - ``filter_progress``
+     - unbounded, by ``abc pdr``
+     - a record that arrives in clock *a* with ``m_axis_tready`` high from
+       *a* on has left, or been dropped, by *a* + 7
+   * - ``filter_judge``
+     - k-induction of depth 5
+     - the judge gives one verdict ``L_JUDGE`` - 1 clocks after each record
+       on its record port, with the record unchanged, and drop, tags and count
+       strobes only with a verdict
+   * - ``filter_cover``
+     - cover within 24 clocks
+     - the input stalled behind a held first beat with 2 records stored, a
+       record leaving 7 clocks after its arrival, a followed record dropped,
+       a store and a departure in one clock
+
+All six tasks pass. On a quiet machine they take 36 s of processor time
+together and 19 s of wall time with two at a time (engines: path 5 s,
+credit 4 s, master 6 s, progress 7 s, judge 1 s, cover 5 s); on the loaded
+machine about 80 s and 4 minutes. The cover reaches its points in clocks 7
+to 10.
+
+The progress bound is tight. With a bound of 6 the same task finds a
+counterexample. For a FIFO of *D* records the bound is
+max(``L_FILTER``, 2(*D* - 2)) + 1 clocks: a record completes only while the
+FIFO keeps a spare entry, so at most *D* - 2 other records are ahead of it.
+For the delivered depth of 8 this is 13 clocks, which ``abc pdr`` proved
+outside CI in 70 s with ``FIFO_DEPTH`` = 8, and a bound of 12 fails there
+in clock 31.
+
+The proof showed that the FIFO never holds 8 whole records: a record's
+second beat is taken only while an entry is free beyond it, as the
+specification's credit rule says, so one entry is always free once the
+input stalls. This is the specification's stated behaviour (a stalled output
+leaves ``FILTER_FIFO_DEPTH`` - 1 records stored), and ``filter_credit``
+proves it.
+
+The same properties are concurrent assertions of the filter's bound
+checkers, so every filter run checks them with the delivered FIFO:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Assertions
+   * - records once and in order
+     - input: "record valid differs from the reference", "record is not its two beats"; judge: "verdict valid %0d, expected %0d", "verdict carries another record ..."; output: "beat does not match the oldest stored record", "beat sent with no record stored", "TLAST on the wrong beat of a record"; top: "more records out and dropped than in", "idle parts all clear with records inside"
+   * - credit and no overflow
+     - output: "credit ready differs from the credit rule", "stored and pending records exceed the FIFO", "first beat taken with no FIFO entry left for its record", "record stored into a full FIFO"; output: "every FIFO entry holds a record, with none left for a held first beat"
+   * - master holds under stall
+     - output: "TVALID, TDATA or TLAST changed while TREADY was low"; port monitor: "output beat changed or withdrawn before the handshake"
+   * - progress within a bound
+     - output: "record not gone %0d clocks after its arrival with TREADY high"
+   * - judge timing
+     - judge: "verdict valid ...", "verdict carries another record ...", "drop or tag without a verdict", "DROPPED strobe %0d for drop %0d", "strobe without the verdict of an enabled record"
+
+
+The progress bound and the spare-entry assertion have the firing rows f530
+and f531, on ``filter_output_hold``.
+
+Each proof was shown able to fail by a deliberate test bug applied to a copy
+of one unit (``make formal-filter-planted``). Every bug runs its task as a
+bounded check of 24 clocks from reset with ``abc bmc3``, without the
+invariants, and must give a counterexample. All ten were caught, in 40 s on
+a quiet machine:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bug
+     - Task
+     - Result
+   * - a ``TLAST`` beat in resync completes a record
+     - ``filter_path``
+     - counterexample in clock 5
+   * - a dropped record is stored
+     - ``filter_path``
+     - counterexample in clock 9
+   * - the head entry is sent again instead of the next
+     - ``filter_path``
+     - counterexample in clock 11
+   * - the ``CROSSTALK`` tag lands on the ``VETOED`` bit
+     - ``filter_path``
+     - counterexample in clock 9
+   * - the credit keeps no spare entry
+     - ``filter_credit``
+     - counterexample in clock 7
+   * - a held first beat is not counted as pending
+     - ``filter_credit``
+     - counterexample in clock 4
+   * - the master loads a new beat whatever ``m_axis_tready``
+     - ``filter_master``
+     - counterexample in clock 10
+   * - the master waits a clock between records
+     - ``filter_progress``
+     - counterexample in clock 13
+   * - a record that arrived with ``ENABLE`` at 0 gets no verdict
+     - ``filter_judge``
+     - counterexample in clock 4
+   * - the verdict carries the record one stage behind
+     - ``filter_judge``
+     - counterexample in clock 4
+
+The proofs say nothing about the judge's rules (windows, neighbor masks,
+veto, order errors, actions), the registers, the counters or the interrupt,
+which are left to simulation and the model. The record path is proven at a
+depth of 3 records, not 8.
+
+Checker firing
+~~~~~~~~~~~~~~
+
+Rows ``f370`` to ``f529`` of ``dv/checkers/firing.tsv`` put one fault into a copy of the tree for
+the filter's checkers and for the two monitors of its testbench: 23 rows for
+``slk_filter_input_checker``, 38 for ``slk_filter_judge_checker``, 24 for
+``slk_filter_output_checker``, 35 for ``slk_filter_registers_checker``, 24
+for ``slk_filter_top_checker``, 8 for ``slk_tb_filter_port_monitor`` and 8
+for ``slk_tb_apb_monitor``. Most faults are in the filter's RTL. Several
+rows share a fault where two checkers test one rule, such as
+``s_axis_tready`` high in reset, which the input checker, the top-level
+checker and the port monitor each catch. The master-side checks of the APB
+monitor and the registers checker, and the input-stability check of the port
+monitor, put the fault into the testbench's APB master or stream source.
+
+Two assertions have no row:
+
+* ``filter: input beat transferred while rst_n is low``. The stream source
+  offers no beat in reset and the filter's ``s_axis_tready`` is gated by
+  ``rst_n``, so only two faults together (one in the source, one in the
+  filter) can transfer a beat in reset.
+* ``apb: pready not in the fifth access clock``. The filter's testbench
+  binds the APB monitor without a slow address range, and every filter
+  access has two wait states.
+
+The unknown-value checks run their case on the team simulator in four states
+(``filter_<case>_DUT=``), with a flop left without its reset, or a value
+forced unknown. Verilator runs in two states, so these rows cannot fire there.
+
+Each row runs the cheapest directed case that reaches its situation:
+``first_clock`` for reset and clock 0, ``registers`` and
+``refused_settings`` for the APB rules, ``framing``, ``order_errors``,
+``equal_keys`` and ``enable_offsets`` for their events, ``output_hold`` for
+anything that needs the output stalled, and ``both_rules`` for the rest.
+
+Each row runs on both simulators, two seeds each, in its own copy of the
+tree. The 160 rows and 26 baselines took about 40 minutes with two copies at a time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker or monitor
+     - Assertions
+     - Rows
+     - Fired on Verilator
+     - Fired on the team simulator
+   * - ``slk_filter_input_checker``
+     - 23
+     - 23
+     - 20
+     - 23
+   * - ``slk_filter_judge_checker``
+     - 38
+     - 38
+     - 31
+     - 38
+   * - ``slk_filter_output_checker``
+     - 24
+     - 24
+     - 22
+     - 24
+   * - ``slk_filter_registers_checker``
+     - 35
+     - 35
+     - 29
+     - 35
+   * - ``slk_filter_top_checker``
+     - 24
+     - 24
+     - 20
+     - 24
+   * - ``slk_tb_filter_port_monitor``
+     - 9
+     - 8
+     - 6
+     - 8
+   * - ``slk_tb_apb_monitor`` (filter binding)
+     - 9
+     - 8
+     - 6
+     - 8
+
+Every row fires its own message on the team simulator. The 26 rows that do
+not fire on Verilator are all unknown-value checks (f390 to f392, f415,
+f416, f428 to f431, f472 to f478, f508 to f513, f517, f520, f526, f527),
+which only a four-state run can break.
+
+Three first faults, in five rows, were equivalent in the testbench and were replaced (the
+table holds the replacements): the record fields taken from the beat being
+received instead of the held record (every field lies in the first beat,
+which is still held then), and the verdict's record and channel taken one
+stage early (the input holds its record until the next arrival, two clocks
+on at the soonest). The formal judge task catches the stage-early record
+because its record port is free in every clock. Three rows needed another
+case than the first one chosen: ``order_errors`` has no order error on a
+target with an open neighbor deadline, and ``enable_offsets`` no first
+record after ``ENABLE`` inside an open veto window, while ``two_clocks`` has
+both; ``refused_settings`` cannot change a setting under an enabled record
+with a fault of the lock alone, because an APB write takes longer than the
+judge, so those rows use a setting that flips with ``status.holding``.
+
 Icarus
 ~~~~~~
 
