@@ -4279,3 +4279,160 @@ high word is seen only through the holding register's reads of 0. A reset in
 the middle of an APB access is taken from ``filter_first_clock`` alone, with
 one write. The rate, cross-talk, veto and system targets are measured by the
 filter's measurement cases, not by these.
+
+Known issues in detail
+----------------------
+
+The README lists each known issue in one line. This section gives the detail.
+
+* Synthesis of the discriminator meets the clock only by the synthesis tool's
+  estimate after repair (13 ps to spare). Its report on ideal clocks before
+  buffering and sizing shows five paths short: the CFD product behind the
+  applied select (120 ps), the gate-sum product (109 ps), the ratio multiply
+  (80 ps), the merger's minimum tree (70 ps) and, new with the switch-off
+  gating, the integrator's prefix-sum enable (0.2 ps). The first four were
+  listed after two rounds of pipelining, and no timing exception was added.
+  Every unit's routed layout meets setup and hold at both corners.
+
+* The full discriminator is laid out only unit by unit, and the register block
+  at 8 channels (40,122 cells, just above the 40,000-cell limit for a whole
+  unit). The macros of the merger and of the analyzer are placed by a script,
+  because the macro placer's own choice did not route.
+
+* Icarus cannot read interface ports, so the Icarus runs go through a netlist
+  that Yosys writes from the RTL, without the bound checkers. Icarus simulates
+  it at 50 to 60 clocks a second, so a directed case of the discriminator
+  takes from 2 minutes to about an hour there. These runs stay outside ``make
+  ci``, which runs only the ``registers`` case on Icarus.
+
+* The unbounded proof of the merger's order and conservation runs at four
+  channels with queues of four records and a 6-bit time base, and the proof of
+  per-channel order and ``AFTER_LOSS`` is bounded at 16 clocks. The analyzer's
+  proofs run with a history of 4 entries and 8 histogram bins of 4 bits. They
+  show that nothing is lost or duplicated, not that every event is eventually
+  taken, and they leave out the input unit, the registers and the clear sweep.
+
+* A 60 LSB pulse 9 samples ahead of a 600 LSB pulse is left unflagged in one
+  case in four. The model does the same, so this is a limit of the pile-up
+  rule, not an RTL fault. At 12 and 15 samples every case is flagged.
+
+* A warm-up seed takes the first evaluated sample, pulse or not. A pulse there
+  leaves the baseline off until the excursion re-seed (32,768 clocks at the
+  default excursion time). This holds after a reset and after a channel is
+  switched on.
+
+* After a channel is switched on its noise estimate restarts from 0, so the
+  first events after the warm-up can carry ``PILEUP`` from marks made against
+  a small hysteresis.
+
+* The discriminator's checker compares some timing-dependent outcomes by
+  invariants or within a window of clocks: an ``APPLY`` copy that waits behind
+  held events, the clock of a loss to a full event queue, and the side of a
+  ``SWAP`` on which an event falls. The analyzer's checker does the same for
+  the length of draining, for live histogram reads, for the clock in which
+  ``RUN_CLOCKS`` and ``LOST`` follow their events (0 to 24 clocks), and for
+  which events a full history drops (checked by conservation only).
+
+* No analyzer, gain engine or filter case reaches a nonzero high word of a
+  64-bit counter at the top level. The carry is shown in the analyzer's counter bank
+  unit test, and for the gain engine's bank only in a smoke run that forced
+  the counter's flops, which is not part of the tests. Saturated bins and
+  ``SATURATED`` with its interrupt are reached at the analyzer's top level on
+  a build with 4-bit bins (``analyzer_saturation``), not on the delivered
+  32-bit build.
+
+* Five mutants (m004, m034, m060, m071, m106) are waived as equivalent by
+  reasoning written in ``dv/mutants/waivers.tsv``, not by an equivalence tool. Mutant
+  m039 is killed only by the counter bank's unit test, because the register
+  block never selects a counter index past the last one.
+
+* ``make checker-firing`` fails (it stays outside ``make ci``). Every row of
+  the discriminator was run again on the current checkers: 108 of its 122
+  assertions with a row fired on Verilator and 112 on the team simulator. Eight
+  rows (f002, f003, f004, f006, f011, f012, f044, f108) report ``line gone``
+  because the RTL changed under them, f007 now fails without its message on
+  both simulators because its fault changes the register its rewritten
+  assertion watches, and f016 now survives on both simulators with the cause
+  not found. The analyzer's rows (f122 to f239, f359 to f368) and the gain
+  engine's rows (f240 to f357) were not run again on the current checkers, so
+  their results are those of the checkers before the sampled ``rst_n`` (the
+  gain engine's already after it) and before the ``ENABLE`` gating. Of the
+  analyzer's 130 assertions, 124 had fired on the team simulator and 118 on
+  Verilator. The filter's 162 rows were run on the current checkers: 160 of
+  f370 to f529 fire on the team simulator and 134 on Verilator, the others
+  checking for unknown values, and f530 and f531 are given in the filter's
+  section. The rows that fire only on the team simulator check for unknown
+  values, which Verilator's two-state runs never have.
+
+* Of the gain engine's 116 checker and monitor assertions, all were shown to
+  fire on the team simulator and 110 on Verilator. The six others check for
+  unknown values, which Verilator's two-state runs never have, so their rows
+  run the team simulator in four states. Eight assertions can only be broken
+  from the testbench (two channel ranges of the unit tests, the APB master's
+  and the stream source's own checks, the APB monitor's slow window, and a
+  stalled beat and a beat in reset, which an engine that never stalls and
+  follows its reset input cannot give), so their faults are in the testbench.
+
+* The scripts in ``scripts/`` grew from 911 to 1,023 lines, where the aim was
+  to keep them at their size. The mutant script gained the run of the
+  checker-firing table by assertion message, the log trimming that keeps a
+  planted fault's copy from filling the disk, the baseline taken from the runs
+  of ``make test``, the lint of a gain engine mutant in its own file list, and
+  make variables after a firing row's test.
+
+* The 30-minute aim for ``.ci/run`` on 8 cores is not met in every run. The
+  two latest runs of the same simulations took 28 minutes 29 seconds and 37
+  minutes 20 seconds, with processor time from 195 to 247 minutes, so a
+  machine under other load or with fewer cores takes longer.
+
+* Verilator gives no expression coverage and no line points on continuous
+  assignments, so the coverage figure does not cover them.
+
+* The equivalence checker finds unknown values in the reference of five units
+  (a constant in the channel and the merger, an out-of-range index in the
+  registers, and both in the analyzer and the gain engine). The proofs pass
+  with those values left free.
+
+* The gain engine's proofs run at four channels with the shortest batch, and
+  assume that register writes come at least four clocks apart, as two wait
+  states give. They leave out the input's window compare and selection, the
+  registers and the counters, and prove the count of every selected record on
+  the count strobes, which carry no channel. Those parts rest on simulation.
+
+* The gain engine's closed-loop figures are the worst over seeds 1 to 3 (for
+  the drift, over four channels in each seed), so each rests on a few draws
+  and is not a statistical bound. The captures and the start outside the
+  capture range are still separate runs. The drift case streams about two
+  million beats, so the closed-loop runs are built with a stream source of
+  2^22 beats, and like the engine's other measured cases they run on the team
+  simulator only.
+
+* In the gain system test the discriminator's checker treats the run as
+  stalled, because the readout's long random stalls drop records at this rate
+  on some draws (130 of 38,792 on the team simulator, none on Verilator). A
+  missing record is then checked against a full queue, ``AFTER_LOSS`` and
+  ``DROPPED``, and ``AFTER_LOSS`` is judged by those rules instead of field by
+  field. The test's figures come from seed 1 only.
+* Synthesis of the filter reports the judge's 35-bit low sum of the clock
+  after arrival (``u_input.record_q`` to ``u_judge.split_veto_low_q``) 46 ps
+  short on ideal clocks before buffering and sizing, and 1 ps to spare by the
+  estimate after repair. The routed layout meets setup at the slow corner by
+  156 ps on that path, so the sum was left in one clock.
+
+* The filter's cross-talk figure is measured over 15 detectors, because the
+  veto paddle of the filter-only runs takes the place of detector 15. Over 140
+  short streams run through the model alone, the accidental-mark figure came
+  out 0.2 standard deviations low on average, about 2.5 % of the prediction,
+  and the cause was not found. In the measured run this is about half a
+  standard deviation.
+
+* The filter's figures come from seed 1 only. The system figure compares two
+  streams that share most of their records as if they were independent, so
+  its 3-standard-deviation band is wider than the spread between them, and
+  its two reference figures come from the models rather than from further
+  runs of the RTL.
+
+* On the team simulator the analyzer's checkers that are disabled by
+  ``ENABLE`` do not check the last clock before ``ENABLE`` is cleared,
+  because the simulator reads the disable condition after the edge.
+  Verilator checks that clock.

@@ -8,17 +8,20 @@ integrals, the tail-to-total ratio, an energy-dependent class and quality
 flags. Control is APB4, and a sync input loads the time base.
 
 Beside it, each with its own top level and usable alone, the repository
-holds two companion blocks that take a record stream in the discriminator's
+holds three companion blocks that take a record stream in the discriminator's
 format. The neutron multiplicity analyzer builds the R+A and A multiplicity
 histograms of a shift-register coincidence gate pair and a Rossi-alpha
 histogram. The gain-stabilization engine tracks a reference peak in each
 channel's spectrum of total integrals and drives the analog front end's
-16-bit gain code of that channel to hold the peak at its set position.
+16-bit gain code of that channel to hold the peak at its set position. The
+cross-talk and veto filter sits inline on the stream and tags or removes
+records that are cross-talk of a record in a neighboring detector or that
+follow a veto paddle's record.
 
-This is release 1.0 of the discriminator. It has every feature of its
-specification, and the known issues below list no data corruption or hang.
-The multiplicity analyzer and the gain-stabilization engine are complete in
-RTL and tests, and each is laid out whole.
+The discriminator, the multiplicity analyzer, the gain-stabilization engine
+and the cross-talk and veto filter are each at release 1.0. Each has every
+feature of its specification, and the known issues below list no data
+corruption or hang in any of them.
 
 ```
  adc lane c ──► conditioner ──┬──► trigger ─────────┐
@@ -45,6 +48,13 @@ RTL and tests, and each is laid out whole.
                               │ channel and imbalance, one per acting batch
                  loop: step, slew limit, polarity, 16.8 accumulators, limits ──► gain_code, gain_strobe
                  registers (APB4, settings, codes, counters, status, irq) ◄──► host
+
+ AXI4-Stream records ──► filter input: frame, hold first beat, credit ◄── FIFO room
+                              │ one whole record per arrival, ENABLE of its clock
+                 judge: order check, 16 channel deadlines, veto deadline, neighbor masks
+                              │ record with drop and tag bits, 4 clocks after arrival
+                 output: 8 records in flops, flags set, drops removed ──► AXI4-Stream records
+                 registers (APB4, settings, masks, counters, status, irq) ◄──► host
 ```
 
 ## Features
@@ -116,19 +126,40 @@ Gain-stabilization engine:
 - Write rules that refuse setting changes under tracking, 64-bit counters
   with atomic reads, sticky status and an interrupt.
 
+Cross-talk and veto filter:
+
+- Inline AXI4-Stream slave and master with real back-pressure, a registered
+  `s_axis_tready` from a credit that keeps a spare FIFO entry, and one record
+  every two clocks with a fixed latency of 6 clocks.
+- The analyzer's framing rules, with the first beat held until its record is
+  complete, so no half record is ever sent on.
+- Cross-talk by per-channel neighbor masks and a window on the 70-bit time
+  key, source and target class masks and a source flag mask, so chains
+  through several detectors are marked.
+- A forward veto window from veto-channel records with a flag mask of its
+  own, so clipped, saturated and piled-up muons still veto.
+- Each rule off, tagging (`CROSSTALK` or `VETOED` flag) or dropping, with
+  both rules on one record, and an order check that closes every window on a
+  time-base jump back.
+- `ENABLE` of a record's arrival clock decides all its effects, settings
+  locked while an enabled record is judged, 64-bit counters with atomic
+  reads, saturating per-channel counts, sticky status and an interrupt.
+
 The specifications of everything seen at the ports and registers are
 [doc/interface.rst](doc/interface.rst) for the discriminator,
-[doc/analyzer_interface.rst](doc/analyzer_interface.rst) for the analyzer
-and [doc/gain_interface.rst](doc/gain_interface.rst) for the gain engine.
+[doc/analyzer_interface.rst](doc/analyzer_interface.rst) for the analyzer,
+[doc/gain_interface.rst](doc/gain_interface.rst) for the gain engine and
+[doc/filter_interface.rst](doc/filter_interface.rst) for the filter.
 The register headers for software are [sw/slk_regs.h](sw/slk_regs.h),
-[sw/slk_analyzer_regs.h](sw/slk_analyzer_regs.h) and
-[sw/slk_gain_regs.h](sw/slk_gain_regs.h).
+[sw/slk_analyzer_regs.h](sw/slk_analyzer_regs.h),
+[sw/slk_gain_regs.h](sw/slk_gain_regs.h) and
+[sw/slk_filter_regs.h](sw/slk_filter_regs.h).
 
 ## Layout
 
 | Folder | Contents |
 | --- | --- |
-| `rtl/` | the design, its file lists (`slk_top.f`, `slk_analyzer_top.f`, `slk_gain_top.f`) and the bound checker modules |
+| `rtl/` | the design, its file lists (`slk_top.f`, `slk_analyzer_top.f`, `slk_gain_top.f`, `slk_filter_top.f`) and the bound checker modules |
 | `dv/` | testbenches, the Python model and stimulus generator, formal proofs, mutants |
 | `doc/` | specifications, design, design review, verification plan |
 | `syn/` | timing constraints and layout settings |
@@ -230,6 +261,25 @@ the test plan):
 | System: the discriminator's records against its model on the input the lanes drove | 0 mismatches on both simulators, 38,662 of 38,792 records taken and 130 dropped under the readout's stalls on the team simulator | bit-exact | `make test T=system_gain` |
 | Host access under full traffic | 2 wait states on all 19,999 accesses | the specification's 2 | `make measure-gain_host` |
 
+Cross-talk and veto filter (the stimulus, the record counts and how each
+prediction is formed are in the test plan):
+
+| Figure | Result | Target | Make target |
+| --- | --- | --- | --- |
+| Output records, counters and status against the model | 0 mismatches in every case | bit-exact | `make test`, `make measure` |
+| `s_axis_tready` and latency at one record every 2 clocks, both rules on, output ready | never low, 6 clocks for all 162,198 records | never falls, `L_FILTER` for every record | `make measure-filter_rate` |
+| The same at one record every 4 clocks | never low, 6 clocks for all 3,100 records | the same | `make measure-filter_rate` |
+| Output ready at random 50 %, and held low for 100,000 clocks | none lost, repeated or reordered (3,100 and 1,517 records, 77 and 41 removed by the rules) | none | `make measure-filter_rate` |
+| Conservation `RECORDS_IN` = `RECORDS_OUT` + `DROPPED` | exact in every run | exact | `make test`, `make measure` |
+| Injected cross-talk marked where its source qualifies | 3,753 of 3,753 | all | `make measure-filter_crosstalk` |
+| Accidental marks on independent neutrons against the window coverage | 330 against 336.3, -0.34 standard deviations | within 3 | `make measure-filter_crosstalk` |
+| Burst records vetoed, muon without channel fault | 149 of 149 | all | `make measure-filter_veto` |
+| Vetoed independent records against the veto rate and window | 332 against 339.4, -0.40 standard deviations | within 3 | `make measure-filter_veto` |
+| System: the analyzer against its model on the filter's output | 0 mismatches | exact | `make measure-filter_system` |
+| System: doubles with cross-talk, filtered, against the source without it | 53 against 17, +0.75 standard deviations | within 3 | `make measure-filter_system` |
+| System: doubles without the filter against the source without cross-talk | 544 against 17, +8.64 standard deviations | more than 5 | `make measure-filter_system` |
+| Host access under full traffic | 2 wait states on all 455 accesses | the specification's 2 | `make measure-filter_host` |
+
 Verification figures:
 
 | Figure | Result | Make target |
@@ -245,6 +295,10 @@ Verification figures:
 | Checker assertions of the gain engine shown to fire by a deliberate fault | 116 of 116 on the team simulator, 110 of 116 on Verilator (118 faults) | `make checker-firing` |
 | Directed cases of the discriminator on Icarus, through the netlist | 25 of 25 passed with the model check (the first 23 in three parts, `sync_run_fall` and `switch_off_sweep` alone, not in one call of the target) | `make test-icarus` |
 | Analyzer cases on Icarus, through its netlist | 25 of 25 passed with the model check (23 in one call of the target, `drain_long_walk` and `gate_reads_backlog` alone) | `make test-analyzer-icarus` |
+| Filter proofs with a FIFO of 3 records | 5 properties proved (4 by k-induction, the progress bound of 7 clocks by PDR), 1 cover reached; each of 10 deliberate faults gives a counterexample | `make formal`, `make formal-filter-planted` |
+| Checker assertions of the filter shown to fire by a deliberate fault | 162 rows: 160 fire on the team simulator and 134 on Verilator (the others check for unknown values) | `make checker-firing` |
+| Filter mutants | 30 rows: 29 killed, 1 waived as equivalent with its written reason (m106) | `make mutants` |
+| Filter cases on Icarus, through its netlist | 21 of 21 passed with the model check | `make test-filter-icarus` |
 | Gain engine cases on Icarus, through its netlist | 29 of 29 passed with the model check (22 in one call of the target, the two coverage cases and the five newest cases alone) | `make test-gain-icarus` |
 
 ## Synthesis and layout
@@ -269,10 +323,16 @@ The gain engine (`make synth`): 38,225 cells, 8,472 of them registers,
 5,406 um2 and no macro. It meets the clock by 103 ps by the estimate after
 repair and by 48 ps on ideal clocks before repair.
 
+The filter (`make synth`): 23,815 cells, 7,029 of them registers,
+3,768 um2 and no macro. It meets the clock by 1 ps by the estimate after
+repair and misses by 46 ps on ideal clocks before repair, on the judge's
+35-bit low sum in the clock after arrival. Its routed layout meets setup by
+156 ps at the slow corner.
+
 Layout (`make pnr`) takes the discriminator unit by unit from one settings
 file and one SDC, because the full block is far past 40,000 cells, and the
 register block at 8 channels. The analyzer is laid out whole with its five
-macros, and the gain engine whole. After routing, at the slow (WC) and fast
+macros, and the gain engine and the filter whole. After routing, at the slow (WC) and fast
 (BC) corners:
 
 | Unit | Cells | Macros | WC setup | WC hold | BC setup | BC hold | DRC | Equivalence |
@@ -284,131 +344,41 @@ macros, and the gain engine whole. After routing, at the slow (WC) and fast
 | `slk_registers` (8 channels) | 47,090 | 0 | 47.1 ps | 62.8 ps | 480.4 ps | 26.8 ps | 0 | proved |
 | `slk_analyzer_top` (whole) | 24,449 | 5 | 418.9 ps | 47.3 ps | 629.5 ps | 17.6 ps | 0 | proved |
 | `slk_gain_top` (whole) | 40,607 | 0 | 457.6 ps | 49.8 ps | 636.2 ps | 21.0 ps | 0 | proved |
+| `slk_filter_top` (whole) | 26,332 | 0 | 156.0 ps | 45.4 ps | 550.1 ps | 18.0 ps | 0 | proved |
 
-The synthesized netlists of the three tops, started from unknown values,
+The synthesized netlists of the four tops, started from unknown values,
 leave reset with every control output known (and the gain engine with every
 code at its reset value and every strobe high in the first clock after
 reset). The discriminator's netlist passes the `apply_edge` case, the
-analyzer's the `gate_edges` case and the gain engine's the `settle_edges`
-case (`make pnr`). Synthesis gives the gain engine 38,225 cells, under the
+analyzer's the `gate_edges` case, the gain engine's the `settle_edges` case
+and the filter's the `both_rules` case (`make pnr`). Synthesis gives the gain engine 38,225 cells, under the
 40,000 cells of a block laid out whole, and its layout holds 40,607 with the
 buffers that repair added.
 
 ## Known issues
 
-- Synthesis of the discriminator meets the clock only by the synthesis
-  tool's estimate after repair (13 ps to spare). Its report on ideal clocks
-  before buffering and sizing shows five paths short: the CFD product behind
-  the applied select (120 ps), the gate-sum product (109 ps), the ratio
-  multiply (80 ps), the merger's minimum tree (70 ps) and, new with the
-  switch-off gating, the integrator's prefix-sum enable (0.2 ps). The first
-  four were listed after two rounds of pipelining, and no timing exception was
-  added. Every unit's routed layout meets setup and hold at both corners.
-- The full discriminator is laid out only unit by unit, and the register
-  block at 8 channels (40,122 cells, just above the 40,000-cell limit for a
-  whole unit). The macros of the merger and of the analyzer are placed by a
-  script, because the macro placer's own choice did not route.
-- Icarus cannot read interface ports, so the Icarus runs go through a
-  netlist that Yosys writes from the RTL, without the bound checkers. Icarus
-  simulates it at 50 to 60 clocks a second, so a directed case of the
-  discriminator takes from 2 minutes to about an hour there. These runs stay
-  outside `make ci`, which runs only the `registers` case on Icarus.
-- The unbounded proof of the merger's order and conservation runs at four
-  channels with queues of four records and a 6-bit time base, and the proof of
-  per-channel order and `AFTER_LOSS` is bounded at 16 clocks. The analyzer's
-  proofs run with a history of 4 entries and 8 histogram bins of 4 bits. They
-  show that nothing is lost or duplicated, not that every event is eventually
-  taken, and they leave out the input unit, the registers and the clear sweep.
-- A 60 LSB pulse 9 samples ahead of a 600 LSB pulse is left unflagged in one
-  case in four. The model does the same, so this is a limit of the pile-up
-  rule, not an RTL fault. At 12 and 15 samples every case is flagged.
-- A warm-up seed takes the first evaluated sample, pulse or not. A pulse
-  there leaves the baseline off until the excursion re-seed (32,768 clocks at
-  the default excursion time). This holds after a reset and after a channel
-  is switched on.
-- After a channel is switched on its noise estimate restarts from 0, so the
-  first events after the warm-up can carry `PILEUP` from marks made against a
-  small hysteresis.
-- The discriminator's checker compares some timing-dependent outcomes by
-  invariants or within a window of clocks: an `APPLY` copy that waits behind
-  held events, the clock of a loss to a full event queue, and the side of a
-  `SWAP` on which an event falls. The analyzer's checker does the same for
-  the length of draining, for live histogram reads, for the clock in which
-  `RUN_CLOCKS` and `LOST` follow their events (0 to 24 clocks), and for which
-  events a full history drops (checked by conservation only).
-- No analyzer or gain engine case reaches a nonzero high word of a 64-bit
-  counter at the top level. The carry is shown in the analyzer's counter
-  bank unit test, and for the gain engine's bank only in a smoke run that
-  forced the counter's flops, which is not part of the tests. Saturated bins
-  and `SATURATED` with its interrupt are reached at the analyzer's top level
-  on a build with 4-bit bins (`analyzer_saturation`), not on the delivered
-  32-bit build.
-- Four mutants (m004, m034, m060, m071) are waived as equivalent by
-  reasoning written in `dv/mutants/waivers.tsv`, not by an equivalence tool. Mutant m039
-  is killed only by the counter bank's unit test, because the register block
-  never selects a counter index past the last one.
-- `make checker-firing` fails (it stays outside `make ci`). Of the
-  discriminator's 125 checker assertions, 122 were shown to fire on the team
-  simulator and 118 on Verilator, and of the analyzer's 130 (its checkers
-  and the monitors of its testbench), 124 and 118. The ten that fire only on
-  the team simulator check for unknown values, which Verilator's two-state
-  runs never have, so their rows run the team simulator in four states. Of
-  the nine not shown on either, the merger's three input checks guard their
-  own source, five check the testbench's stream source and APB master, and
-  one is the Rossi bin range, and no design fault breaks them. Five rows
-  (f116, f145, f191, f192, f202) have a fault that cannot change what their
-  assertion sees, so they survive and the target reports them, and each of
-  their assertions fires by a second row. The reasons are in the section on
-  bound checkers of the verification plan. The discriminator's 102 rows that
-  had fired on both simulators before runs were limited to 100 errors were
-  not run again, so their results on the team simulator date from before the
-  limit. Every checker later took the sampled `rst_n` into its antecedents,
-  so that a one-clock reset fires none of them on the team simulator. All
-  118 gain engine rows and 14 rows of the discriminator and the analyzer
-  were run again after that change, with the same results, and the other
-  rows keep their results from the checkers before it.
-- Of the gain engine's 116 checker and monitor assertions, all were shown
-  to fire on the team simulator and 110 on Verilator. The six others check
-  for unknown values, which Verilator's two-state runs never have, so their
-  rows run the team simulator in four states. Eight assertions can only be
-  broken from the testbench (two channel ranges of the unit tests, the APB
-  master's and the stream source's own checks, the APB monitor's slow
-  window, and a stalled beat and a beat in reset, which an engine that
-  never stalls and follows its reset input cannot give), so their faults are
-  in the testbench.
-- The scripts in `scripts/` grew from 911 to 1,023 lines, where the aim was
-  to keep them at their size. The mutant script gained the run of the
-  checker-firing table by assertion message, the log trimming that keeps a
-  planted fault's copy from filling the disk, the baseline taken from the
-  runs of `make test`, the lint of a gain engine mutant in its own file
-  list, and make variables after a firing row's test.
-- The 30-minute aim for `.ci/run` on 8 cores is not met in every run. The
-  two latest runs of the same simulations took 28 minutes 29 seconds and
-  37 minutes 20 seconds, with processor time from 195 to 247 minutes, so a
-  machine under other load or with fewer cores takes longer.
-- Verilator gives no expression coverage and no line points on continuous
-  assignments, so the coverage figure does not cover them.
-- The equivalence checker finds unknown values in the reference of five
-  units (a constant in the channel and the merger, an out-of-range index in
-  the registers, and both in the analyzer and the gain engine). The proofs
-  pass with those values left free.
-- The gain engine's proofs run at four channels with the shortest batch, and
-  assume that register writes come at least four clocks apart, as two wait
-  states give. They leave out the input's window compare and selection, the
-  registers and the counters, and prove the count of every selected record
-  on the count strobes, which carry no channel. Those parts rest on
-  simulation.
-- The gain engine's closed-loop figures are the worst over seeds 1 to 3
-  (for the drift, over four channels in each seed), so each rests on a few
-  draws and is not a statistical bound. The captures and the start outside
-  the capture range are still separate runs. The drift case streams about
-  two million beats, so the closed-loop runs are built with a stream source
-  of 2^22 beats, and like the engine's other measured cases they run on the
-  team simulator only.
-- In the gain system test the discriminator's checker treats the run as
-  stalled, because the readout's long random stalls drop records at this
-  rate on some draws (130 of 38,792 on the team simulator, none on
-  Verilator). A missing record is then checked against a full queue,
-  `AFTER_LOSS` and `DROPPED`, and `AFTER_LOSS` is judged by those rules
-  instead of field by field. The test's figures come from seed 1 only.
+Each line gives the issue and its reason. The detail of each is in the
+section "Known issues in detail" of the test plan.
 
+- Synthesis of the discriminator meets 2 ns only by the estimate after repair (13 ps to spare), with five paths short on ideal clocks, because the CFD product, the gate-sum product, the ratio multiply, the merger's minimum tree and the integrator's prefix-sum enable were not pipelined further. Every routed unit meets setup and hold at both corners.
+- Synthesis of the filter misses 2 ns by 46 ps on ideal clocks before repair (1 ps to spare after repair), because the judge's 35-bit low sum is taken in one clock. Its routed layout meets setup by 156 ps.
+- The full discriminator is laid out only unit by unit, and its register block at 8 channels, because each is past the 40,000 cells of a block laid out whole.
+- The macros of the merger and of the analyzer are placed by a script, because the macro placer's own choice did not route.
+- The Icarus runs go through a netlist without the bound checkers and stay outside `make ci`, because Icarus cannot read interface ports and simulates the discriminator at 50 to 60 clocks a second.
+- The proofs run at reduced sizes (merger at 4 channels, analyzer with 4 history entries and 8 bins, gain engine at 4 channels, filter with a FIFO of 3 records) and prove no loss or duplication but not every kind of progress, because the full sizes are out of reach of the solvers. The filter's judge rules and registers are not proven.
+- A 60 LSB pulse 9 samples ahead of a 600 LSB pulse is left unflagged in one case in four, because the pile-up rule cannot see it; the model does the same.
+- A warm-up seed takes the first evaluated sample, pulse or not, so a pulse there leaves the baseline off until the excursion re-seed.
+- After a channel is switched on its noise estimate restarts from 0, so the first events can carry `PILEUP` from marks made against a small hysteresis.
+- The checkers of the discriminator and the analyzer compare some timing-dependent outcomes by invariants or within a window of clocks, because the exact clock depends on arbitration the model does not follow.
+- No analyzer, gain engine or filter case reaches a nonzero high word of a 64-bit counter at the top level, because 2^32 events take too long to simulate; the carry is shown in the analyzer's counter unit test only.
+- Five mutants (m004, m034, m060, m071, m106) are waived as equivalent by written reasoning, not by an equivalence tool, and m039 is killed only by a unit test, because the register block never selects a counter past the last one.
+- `make checker-firing` fails and stays outside `make ci`, because some assertions cannot fire on Verilator's two-state runs, some rows' lines have moved, f007 and f016 no longer fire, and the analyzer's and the gain engine's rows were not run again on the current checkers.
+- CI_TIME_LINE
+- Verilator gives no expression coverage and no line points on continuous assignments, so the coverage figure does not cover them.
+- The equivalence checker finds unknown values in the reference of five units, and those proofs pass with the values left free.
+- The gain engine's closed-loop figures are the worst over seeds 1 to 3, so each rests on a few draws and is not a statistical bound.
+- The gain system test checks the discriminator's records as under a stall, because the readout's random stalls drop records at this rate on some draws.
+- The filter's cross-talk figure is measured over 15 detectors, because the veto paddle takes the place of detector 15.
+- The filter's accidental-mark prediction runs about 2.5 % high over many short streams of an ideal filter, with the cause not found; it is about half a standard deviation in the measured run.
+- The filter's figures come from seed 1 only, and its system figure treats two streams that share most records as independent, so its band is wide.
+- The scripts in `scripts/` have grown past their size at the last release, because the mutant script took on the firing table, the filter and the shared compiler cache.
