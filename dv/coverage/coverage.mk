@@ -5,12 +5,13 @@ COVERAGE_MIN := 90
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
 COVERAGE_REPORT := dv/coverage/coverage_report.py
 
-# Unit tests on Verilator and every directed case of the three tops
-COVERAGE_UNITS := $(foreach name,$(filter-out $(TOP_TESTS) $(ANALYZER_TESTS) $(GAIN_TESTS) $(GAIN_MEASURE_TESTS),$(filter $(T),$(TESTS))),$(if $(filter verilator,$($(name)_SIMS)),$(name)))
+# Unit tests on Verilator and every directed case of the four tops
+COVERAGE_UNITS := $(foreach name,$(filter-out $(TOP_TESTS) $(ANALYZER_TESTS) $(GAIN_TESTS) $(GAIN_MEASURE_TESTS) $(FILTER_TESTS) $(FILTER_MEASURE_TESTS),$(filter $(T),$(TESTS))),$(if $(filter verilator,$($(name)_SIMS)),$(name)))
 COVERAGE_CASES := $(foreach entry,$(TOP_DIRECTED),$(if $(filter $(T),top_$(call top_field,$(entry),1)),top_$(call top_field,$(entry),1)))
 COVERAGE_ANALYZER_CASES := $(foreach entry,$(ANALYZER_DIRECTED),$(if $(filter $(T),analyzer_$(call top_field,$(entry),1)),analyzer_$(call top_field,$(entry),1)))
 COVERAGE_GAIN_CASES := $(foreach entry,$(GAIN_DIRECTED),$(if $(filter $(T),gain_$(call top_field,$(entry),1)),gain_$(call top_field,$(entry),1)))
-COVERAGE_TESTS := $(COVERAGE_UNITS) $(COVERAGE_CASES) $(COVERAGE_ANALYZER_CASES) $(COVERAGE_GAIN_CASES)
+COVERAGE_FILTER_CASES := $(foreach entry,$(FILTER_DIRECTED) $(FILTER_NARROW),$(if $(filter $(T),filter_$(call top_field,$(entry),1)),filter_$(call top_field,$(entry),1)))
+COVERAGE_TESTS := $(COVERAGE_UNITS) $(COVERAGE_CASES) $(COVERAGE_ANALYZER_CASES) $(COVERAGE_GAIN_CASES) $(COVERAGE_FILTER_CASES)
 
 # A test that make test runs on Verilator gives its data from that run. A directed
 # case that make test runs on the team simulator alone runs here once on Verilator.
@@ -43,8 +44,8 @@ endef
 
 $(foreach name,$(COVERAGE_TESTS),$(foreach seed,$($(name)_SEEDS),$(eval $(call $(if $(call coverage_shared,$(name)),coverage_reuse,coverage_run),$(name),$(seed)))))
 
-# Check the analyzer or the gain engine alone when T selects only its tests
-COVERAGE_SCOPE := $(if $(filter-out analyzer_%,$(COVERAGE_RUNS)),$(if $(filter-out gain_%,$(COVERAGE_RUNS)),,--only gain --chapter "Gain-stabilization engine"),--only analyzer --chapter "Multiplicity analyzer")
+# Check one companion block alone when T selects only its tests
+COVERAGE_SCOPE := $(if $(filter-out analyzer_%,$(COVERAGE_RUNS)),$(if $(filter-out gain_%,$(COVERAGE_RUNS)),$(if $(filter-out filter_%,$(COVERAGE_RUNS)),,--only filter --chapter "Cross-talk and veto filter"),--only gain --chapter "Gain-stabilization engine"),--only analyzer --chapter "Multiplicity analyzer")
 
 # Merge, report per file and in total, and check the floor and the cover points
 coverage: $(foreach run,$(COVERAGE_RUNS),$(call coverage_target,$(patsubst %/,%,$(dir $(run))),$(notdir $(run))))
@@ -57,7 +58,7 @@ coverage: $(foreach run,$(COVERAGE_RUNS),$(call coverage_target,$(patsubst %/,%,
 	@verilator_coverage --write-info $(COVERAGE_DIR)/coverage.info $(COVERAGE_DIR)/merged.dat
 	@python3 $(COVERAGE_REPORT) --data $(COVERAGE_DIR)/merged.dat --exclusions $(COVERAGE_EXCLUSIONS) \
 	  --plan doc/verification.rst --minimum $(COVERAGE_MIN) --uncovered $(COVERAGE_DIR)/uncovered.txt \
-	  --part analyzer=rtl/slk_analyzer_ --part gain=rtl/slk_gain_ $(COVERAGE_SCOPE) \
+	  --part analyzer=rtl/slk_analyzer_ --part gain=rtl/slk_gain_ --part filter=rtl/slk_filter_ $(COVERAGE_SCOPE) \
 	  $(addprefix --result ,$(addsuffix /result,$(COVERAGE_FOLDERS)))
 
 .PHONY: coverage
