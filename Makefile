@@ -321,9 +321,10 @@ slk_event_processor_layout_MACROS := fakeram7_256x32:4
 slk_merger_layout_MACROS := fakeregfile_128x64:4
 slk_registers_layout_PARAMS := NUM_CHANNELS=8
 
-# The analyzer and the gain engine are laid out whole, from their own file lists
+# The analyzer, the gain engine and the filter are laid out whole, from their own file lists
 slk_analyzer_top_SOURCES := $(MODEL_FILES) $(ANALYZER_FILES)
 slk_gain_top_SOURCES := $(GAIN_FILES)
+slk_filter_top_SOURCES := $(FILTER_FILES)
 pnr_lists = $(or $($(1)_LIST),$(PNR_LISTS))
 pnr_sources = $(or $($(1)_SOURCES),$(PNR_SOURCES))
 
@@ -340,6 +341,9 @@ GAIN_CASES ?= $(BUILD)/gain/cases
 GAIN_GATE_NETLIST := $(BUILD)/synth/slk_gain_top/netlist.v
 GAIN_GATE_CASE := settle_edges
 GAIN_GATE_CASE_CLOCKS := 40000
+FILTER_GATE_NETLIST := $(BUILD)/synth/slk_filter_top/netlist.v
+FILTER_GATE_CASE := both_rules
+FILTER_GATE_CASE_CLOCKS := 4000
 
 # Shell function that writes a step's status word and its time in seconds
 # mark STATUS START FILE
@@ -372,7 +376,7 @@ pnr-$(1):
 .PHONY: pnr-$(1)
 endef
 
-$(foreach unit,$(PNR_UNITS) $(ANALYZER_TOPS) $(GAIN_TOPS),$(eval $(call pnr_rules,$(unit))))
+$(foreach unit,$(PNR_UNITS) $(ANALYZER_TOPS) $(GAIN_TOPS) $(FILTER_TOPS),$(eval $(call pnr_rules,$(unit))))
 
 # Netlist of the whole block from make synth, renamed for the testbench wrapper
 $(GATE_DIR)/slk_top_netlist.v: $(GATE_NETLIST)
@@ -494,24 +498,66 @@ pnr-gate-gain-top: $(GATE_DIR)/slk_gain_top_netlist.v $(GAIN_CASES)/$(GAIN_GATE_
 pnr-gate-gain: synth-slk_gain_top
 	@$(MAKE) --no-print-directory pnr-gate-gain-reset pnr-gate-gain-top
 
+# Netlist of the filter from make synth, renamed for its testbench wrapper
+$(GATE_DIR)/slk_filter_top_netlist.v: $(FILTER_GATE_NETLIST)
+	@mkdir -p $(@D)
+	@sed 's/^module slk_filter_top(/module slk_filter_top_netlist(/' $< > $@
+
+# Filter reset from unknown state
+pnr-gate-filter-reset: $(FILTER_GATE_NETLIST)
+	@$(STEP_MARK); dir=$(GATE_DIR)/filter_reset; rm -rf $$dir; mkdir -p $$dir $(GATE_DIR)/status; \
+	echo "pnr: filter gate-level reset from unknown state"; start=$$(date +%s); status=0; \
+	$(call SIM_TEAM_RUN,slk_gate_filter_reset_tb,$(GATE_SIM_OPTIONS) $(CELL_MODELS) \
+	  $(FILTER_GATE_NETLIST) dv/gate/slk_gate_filter_reset_tb.sv,1,,,$$dir/cache) > $$dir/run.log 2>&1 || status=$$?; \
+	grep -E '^(progress|PASS|FAIL|ERROR)' $$dir/run.log || true; \
+	grep -q '^PASS' $$dir/run.log && ! grep -Eq '^(FAIL|ERROR)' $$dir/run.log || status=1; \
+	mark $$status $$start $(GATE_DIR)/status/filter_reset
+
+# One short filter case on the netlist, with the port monitors and the model check
+pnr-gate-filter-top: $(GATE_DIR)/slk_filter_top_netlist.v $(FILTER_CASES)/$(FILTER_GATE_CASE)/cmds.txt
+	@$(STEP_MARK); run=filter_$(FILTER_GATE_CASE); dir=$(GATE_DIR)/$$run; rm -rf $$dir; \
+	mkdir -p $$dir $(GATE_DIR)/status; \
+	echo "pnr: filter gate-level case $(FILTER_GATE_CASE)"; start=$$(date +%s); status=0; \
+	$(call SIM_TEAM_RUN,slk_tb_filter_top,$(GATE_SIM_OPTIONS) $(CELL_MODELS) \
+	  $(GATE_DIR)/slk_filter_top_netlist.v -f $(FILTER_NETLIST_TB_LIST) -f $(FILTER_TB_LIST) \
+	  -f $(FILTER_MONITOR_LIST),1, \
+	  +case=$(FILTER_CASES)/$(FILTER_GATE_CASE) +out=$$dir +max_clocks=$(FILTER_GATE_CASE_CLOCKS),,$(GATE_DIR)/filter_cache) \
+	  > $$dir/run.log 2>&1 || status=$$?; \
+	grep -E '^(PASS|FAIL|ERROR)' $$dir/run.log || true; \
+	for file in cmds.txt beats.txt case.json source.txt; do \
+	  if [ -e $(FILTER_CASES)/$(FILTER_GATE_CASE)/$$file ]; then ln -sf $(CURDIR)/$(FILTER_CASES)/$(FILTER_GATE_CASE)/$$file $$dir/; fi; \
+	done; \
+	if [ $$status -eq 0 ]; then \
+	  (cd dv/model && $(TOP_PYTHON) -m slk_model.filter.check $(CURDIR)/$$dir) > $$dir/check.log 2>&1 || status=$$?; \
+	  grep -v '^model:' $$dir/check.log | tail -20 || true; \
+	  grep -q '^PASS' $$dir/check.log && ! grep -Eq '^(FAIL|ERROR)' $$dir/check.log || status=1; \
+	fi; \
+	grep -q '^PASS' $$dir/run.log && ! grep -Eq '^(FAIL|ERROR)' $$dir/run.log || status=1; \
+	mark $$status $$start $(GATE_DIR)/status/$$run
+
+pnr-gate-filter: synth-slk_filter_top
+	@$(MAKE) --no-print-directory pnr-gate-filter-reset pnr-gate-filter-top
+
 # Everything of make pnr; it fails on any unmet check
-pnr: $(addprefix pnr-,$(PNR_UNITS) $(ANALYZER_TOPS) $(GAIN_TOPS)) pnr-gate $(if $(ANALYZER_TOPS),pnr-gate-analyzer) \
-	$(if $(GAIN_TOPS),pnr-gate-gain)
+pnr: $(addprefix pnr-,$(PNR_UNITS) $(ANALYZER_TOPS) $(GAIN_TOPS) $(FILTER_TOPS)) pnr-gate \
+	$(if $(ANALYZER_TOPS),pnr-gate-analyzer) $(if $(GAIN_TOPS),pnr-gate-gain) $(if $(FILTER_TOPS),pnr-gate-filter)
 	@mkdir -p $(BUILD)/pnr
-	@python3 scripts/pnr_summary.py --build $(BUILD) $(addprefix --unit ,$(PNR_UNITS) $(ANALYZER_TOPS) $(GAIN_TOPS)) \
+	@python3 scripts/pnr_summary.py --build $(BUILD) \
+	  $(addprefix --unit ,$(PNR_UNITS) $(ANALYZER_TOPS) $(GAIN_TOPS) $(FILTER_TOPS)) \
 	  --gate-run reset --gate-run top_$(GATE_CASE) \
 	  $(if $(ANALYZER_TOPS),--gate-run analyzer_reset --gate-run analyzer_$(ANALYZER_GATE_CASE)) \
 	  $(if $(GAIN_TOPS),--gate-run gain_reset --gate-run gain_$(GAIN_GATE_CASE)) \
+	  $(if $(FILTER_TOPS),--gate-run filter_reset --gate-run filter_$(FILTER_GATE_CASE)) \
 	  --out $(BUILD)/pnr/summary.txt
 
 .PHONY: pnr pnr-gate pnr-gate-reset pnr-gate-top pnr-gate-analyzer pnr-gate-analyzer-reset pnr-gate-analyzer-top \
-	pnr-gate-gain pnr-gate-gain-reset pnr-gate-gain-top
+	pnr-gate-gain pnr-gate-gain-reset pnr-gate-gain-top pnr-gate-filter pnr-gate-filter-reset pnr-gate-filter-top
 
 # Deliberate faults from dv/mutants/mutants.tsv, each run in its own copy of the tree
 MUTANT_JOBS ?= 2
 
 mutants:
-	@python3 scripts/mutants.py run --jobs $(MUTANT_JOBS)
+	@python3 scripts/mutants.py --build $(BUILD) run --jobs $(MUTANT_JOBS)
 
 # Deliberate faults from dv/checkers/firing.tsv, each run on both simulators in its own copy of
 # the tree to show that its assertion fires. It builds over two hundred copies, so make ci leaves
