@@ -23,8 +23,10 @@ ERROR_LIMIT := 100
 
 include tools/tools.mk
 
-# Files named by a mix of .f lists and sources
-list_sources = $(filter-out %.f,$(1)) $(foreach list,$(filter %.f,$(1)),$(shell grep -Ev '^\s*($$|[-+]|//)' $(list)))
+# Files named by a mix of .f lists and sources. Each list is read once and kept,
+# because the test rules ask for the same lists thousands of times.
+list_files = $(or $(list_files_$(1)),$(eval list_files_$(1) := $(shell grep -Ev '^\s*($$|[-+]|//)' $(1)))$(list_files_$(1)))
+list_sources = $(filter-out %.f,$(1)) $(foreach list,$(filter %.f,$(1)),$(call list_files,$(list)))
 file_args = $(foreach file,$(1),$(if $(filter %.f,$(file)),-f $(file),$(file)))
 
 MODEL_FILES := $(call list_sources,$(MODEL_LIST))
@@ -48,6 +50,14 @@ VERILATOR_LINT := verilator --quiet --lint-only -Wall $(LINT_WAIVERS)
 # it is waived here.
 VERILATOR_SIM := verilator --binary --timing --assert --timescale 1ns/1ps --x-initial unique --x-assign unique \
 	--coverage-line --coverage-user -Wno-UNOPTFLAT -j 0 $(LINT_WAIVERS)
+
+# Compile the Verilator builds through ccache where it is installed. The builds then
+# share the run-time library, and a mutant's build recompiles only the files its fault
+# changed. The mutants' copies of the tree take this cache from the environment.
+OBJCACHE := $(if $(shell command -v ccache),ccache)
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export OBJCACHE CCACHE_DIR
+
 SLANG := slang -q -Wextra --allow-toplevel-iface-ports
 ICARUS := iverilog -g2012
 
@@ -565,7 +575,7 @@ mutants:
 FIRING_JOBS ?= 2
 
 checker-firing:
-	@python3 scripts/mutants.py --table dv/checkers/firing.tsv run --message --jobs $(FIRING_JOBS)
+	@python3 scripts/mutants.py --build $(BUILD) --table dv/checkers/firing.tsv run --message --jobs $(FIRING_JOBS)
 
 .PHONY: checker-firing
 

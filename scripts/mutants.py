@@ -21,7 +21,10 @@ WAIVER_LIMIT = 2
 # With --message, a row is judged on each simulator column by the assertion text in its log
 SIMULATORS = ["verilator", "team"]
 BY_MESSAGE = False
-WORK = ROOT / "build" / "mutants"
+BUILD = ROOT / "build"
+WORK = BUILD / "mutants"
+# Whether the tree held only committed files when the run started, before it wrote the table
+COMMITTED = False
 COLUMNS = ["id", "file", "line", "old", "new", "unit", "kind", "test", "status"]
 TABLE_HEAD = [
     "# Deliberate test bugs: each row is a one-line fault put into a copy of the RTL",
@@ -397,6 +400,13 @@ def make_copy(folder):
         (folder / "build").mkdir(exist_ok=True)
         (folder / "build" / "venv").symlink_to(venv)
 
+    # Link the case files of this tree's own runs into the copy, so the model does not
+    # write them again for every row. Make still writes a case again when its model
+    # files are newer, and that replaces only the links.
+    if COMMITTED:
+        for cases in sorted(BUILD.glob("*/cases")):
+            shutil.copytree(cases, folder / "build" / cases.relative_to(BUILD), copy_function=os.link)
+
 
 def target_exists(folder, target):
     result = subprocess.run(["make", "-C", str(folder), "-n", *target.split()],
@@ -404,11 +414,18 @@ def target_exists(folder, target):
     return result.returncode == 0
 
 
-def run_make(folder, target, timeout, log):
+def copy_environment():
+    # Share this tree's compiler cache, so a copy recompiles only what its fault changed
+    environment = dict(os.environ)
+    environment.setdefault("CCACHE_DIR", str(BUILD / "ccache"))
+    return environment
+
+
+def run_make(folder, target, timeout, log, mode="w"):
     start = time.monotonic()
-    with open(log, "w") as handle:
+    with open(log, mode) as handle:
         process = subprocess.Popen(["make", "-C", str(folder), *target.split()], stdout=handle,
-                                   stderr=subprocess.STDOUT, start_new_session=True)
+                                   stderr=subprocess.STDOUT, start_new_session=True, env=copy_environment())
         try:
             code = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
@@ -416,6 +433,28 @@ def run_make(folder, target, timeout, log):
             process.wait()
             return "timeout", time.monotonic() - start
     return code, time.monotonic() - start
+
+
+def seeds_of(folder, test):
+    # Seeds in the order that the test's target runs them
+    name, simulator = test[len("test-"):].rsplit("-", 1)
+    plan = subprocess.run(["make", "-C", str(folder), "-n", test], stdout=subprocess.PIPE,
+                          stderr=subprocess.DEVNULL, text=True)
+    return list(dict.fromkeys(re.findall(rf"run: {re.escape(name)} {simulator} seed (\d+)", plan.stdout)))
+
+
+def run_seeds(folder, test, timeout, log):
+    # Run one seed at a time and stop at the first that fails, because one failure kills the row
+    name = test[len("test-"):].rsplit("-", 1)[0]
+    code, seconds = 0, 0.0
+    open(log, "w").close()
+    for seed in seeds_of(folder, test) or [None]:
+        target = test if seed is None else f"{test} {name}_SEEDS={seed}"
+        code, spent = run_make(folder, target, max(1, timeout - seconds), log, "a")
+        seconds += spent
+        if code != 0:
+            break
+    return code, seconds
 
 
 def judge(folder, target, code, log, message=None):
@@ -491,7 +530,10 @@ def run_one(row, timeout):
     logs = []
     for target, column in targets(row):
         log = folder / f"mutant-{column}.log"
-        code, spent = run_make(folder, target, timeout, log)
+        if BY_MESSAGE:
+            code, spent = run_make(folder, target, timeout, log)
+        else:
+            code, spent = run_seeds(folder, target, timeout, log)
         message = row["assertion"] if BY_MESSAGE else None
         results[column], seconds = judge(folder, target, code, log, message), seconds + spent
         logs.append(log)
@@ -502,17 +544,17 @@ def run_one(row, timeout):
 def earlier_pass(test):
     # Take the baseline from this tree's own runs of make test when they passed on the
     # committed sources, so make ci does not run the same simulations twice
-    if " " in test or git("status", "--porcelain", "--untracked-files=no", capture=True).strip():
+    if " " in test or not COMMITTED:
         return False
     name, simulator = test[len("test-"):].rsplit("-", 1)
-    plan = subprocess.run(["make", "-C", str(ROOT), "-n", test], stdout=subprocess.PIPE,
-                          stderr=subprocess.DEVNULL, text=True)
+    plan = subprocess.run(["make", "-C", str(ROOT), "-n", f"BUILD={os.path.relpath(BUILD, ROOT)}", test],
+                          stdout=subprocess.PIPE, stderr=subprocess.DEVNULL, text=True)
     seeds = re.findall(rf"run: {re.escape(name)} {simulator} seed (\d+)", plan.stdout)
     if plan.returncode != 0 or not seeds:
         return False
     committed = int(git("log", "-1", "--format=%ct", capture=True).strip())
     for seed in set(seeds):
-        result = ROOT / "build" / "test" / name / simulator / seed / "result"
+        result = BUILD / "test" / name / simulator / seed / "result"
         if not result.is_file() or result.read_text().strip() != "PASS":
             return False
         if result.stat().st_mtime < committed:
@@ -552,6 +594,8 @@ def uncommitted_rows(chosen):
 
 
 def run(ids, jobs, timeout):
+    global COMMITTED
+    COMMITTED = not git("status", "--porcelain", "--untracked-files=no").strip()
     rows = read_table()
     if not rows:
         print("FAIL mutants: the table is empty")
@@ -654,7 +698,7 @@ def prune():
 
 
 def main():
-    global TABLE, WORK, BY_MESSAGE
+    global TABLE, BUILD, WORK, BY_MESSAGE
     parser = argparse.ArgumentParser(description=__doc__)
     commands = parser.add_subparsers(dest="command", required=True)
     draw_parser = commands.add_parser("draw", help="add N rows to the table")
@@ -668,9 +712,11 @@ def main():
                             help="judge each simulator column by the row's assertion message")
     commands.add_parser("prune", help="drop rows that do not build or whose line is gone")
     parser.add_argument("--table", type=Path, default=TABLE, help="table file (for trials)")
+    parser.add_argument("--build", type=Path, default=Path("build"), help="build folder of this tree")
     args = parser.parse_args()
     TABLE = args.table.resolve()
-    WORK = ROOT / "build" / TABLE.stem
+    BUILD = (ROOT / args.build).resolve()
+    WORK = BUILD / TABLE.stem
     if args.command == "draw":
         return draw(args.count, args.only)
     if args.command == "run":

@@ -2,7 +2,7 @@
 
 ANALYZER_CASES := $(BUILD)/analyzer/cases
 ANALYZER_MODEL_FILES := $(wildcard dv/model/slk_model/*.py dv/model/slk_model/analyzer/*.py)
-ANALYZER_NETLIST := build/analyzer/icarus/slk_analyzer_top_netlist.v
+ANALYZER_NETLIST := $(BUILD)/analyzer/icarus/slk_analyzer_top_netlist.v
 ANALYZER_MACROS := fakeram7_2048x39 fakeregfile_128x64
 ANALYZER_TESTS :=
 

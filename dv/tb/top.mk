@@ -3,7 +3,7 @@
 TOP_CASES := $(BUILD)/top/cases
 TOP_PYTHON := $(CURDIR)/build/venv/bin/python
 TOP_MODEL_FILES := $(wildcard dv/model/slk_model/*.py) $(wildcard dv/tests/cases/*)
-TOP_NETLIST := build/top/icarus/slk_top_netlist.v
+TOP_NETLIST := $(BUILD)/top/icarus/slk_top_netlist.v
 TOP_MACROS := fakeram7_256x32 fakeregfile_128x64
 TOP_TESTS :=
 
@@ -89,7 +89,7 @@ top_$(1)_netlist_ARGS := +case=$(TOP_CASES)/$(1) +out=$$$$$$$$dir +max_clocks=$(
 endef
 
 ICARUS_TESTS :=
-TOP_NETLIST_IMAGE := build/top/icarus/sim.vvp
+TOP_NETLIST_IMAGE := $(BUILD)/top/icarus/sim.vvp
 $(foreach entry,$(TOP_DIRECTED),$(eval $(call top_netlist_test,$(call top_field,$(entry),1),$(call top_field,$(entry),4))))
 
 # Case files from the Python model
