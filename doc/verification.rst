@@ -4380,10 +4380,13 @@ The README lists each known issue in one line. This section gives the detail.
   of ``make test``, the lint of a gain engine mutant in its own file list, and
   make variables after a firing row's test.
 
-* The 30-minute aim for ``.ci/run`` on 8 cores is not met in every run. The
-  two latest runs of the same simulations took 28 minutes 29 seconds and 37
-  minutes 20 seconds, with processor time from 195 to 247 minutes, so a
-  machine under other load or with fewer cores takes longer.
+* ``.ci/run`` took 40 minutes 31 seconds of wall time and 200 minutes of
+  processor time (186 user, 14 system) on 8 cores, with the filter included,
+  against aims of 30 minutes and 150 processor-minutes. The shared compiler
+  cache brought a mutant's build down to what its fault changed, but the
+  filter's judge mutants each run the judge unit test's 40,000 random records
+  on two seeds, 400 to 540 seconds apiece under the load of the run. Running
+  each of them against a shorter case that kills it is the next step.
 
 * Verilator gives no expression coverage and no line points on continuous
   assignments, so the coverage figure does not cover them.

@@ -172,7 +172,7 @@ The register headers for software are [sw/slk_regs.h](sw/slk_regs.h),
 The test command is `make ci`. The CI script `.ci/run` installs NumPy and
 SciPy in `build/venv` and then calls it. `make ci` runs `lint` and `elab`,
 then `test` and `measure` in one call, then `coverage`, `formal` and
-`mutants` in one call, each on all three blocks:
+`mutants` in one call, each on all four blocks:
 
 | Target | What it does |
 | --- | --- |
@@ -181,30 +181,32 @@ then `test` and `measure` in one call, then `coverage`, `formal` and
 | `test` | unit tests, directed top-level cases and the system tests on fixed seeds, each compared with the Python model; CI adds the Icarus run of the discriminator's `registers` case |
 | `measure` | the long top-level cases, printing each target figure against its requirement |
 | `coverage` | line, branch and cover-point coverage in Verilator, with a 90 % floor |
-| `formal` | SymbiYosys proofs of the merger, of the analyzer's history, engines and histograms, and of the gain engine's updates, codes and record counts |
+| `formal` | SymbiYosys proofs of the merger, of the analyzer's history, engines and histograms, of the gain engine's updates, codes and record counts, and of the filter's record path, credit, master port, progress bound and judge timing |
 | `mutants` | the deliberate faults of `dv/mutants/mutants.tsv`, each in a copy of the tree |
 
 Every Verilator build counts coverage, and the directed cases of one
 testbench share one build, so `coverage` takes its data from the Verilator
 runs of `test` and runs on its own only the cases that `test` runs on the team
 simulator alone. `mutants` takes the baseline of each named test from the
-runs of `test`. A run ends at 100 errors on either simulator.
+runs of `test`. A run ends at 100 errors on either simulator. The Verilator
+builds compile through ccache when it is installed (`.ci/run` installs it),
+so the mutants' copies of the tree recompile only what their fault changed.
 
-`.ci/run` took 37 minutes 20 seconds of wall time (247 minutes of processor
-time) on an 8-core machine in its latest run, from a clean checkout with the
-gain engine included, and 28 minutes 29 seconds (195 minutes) in the run
-before it. The two trees differed only in test-model and make-file
-refactoring that runs the same simulations, so the spread comes from the
-machine, and the 30-minute aim is met in one run and missed in the other.
-The run before the latest cases, seeds and system check were added took
-26 minutes 13 seconds (181 minutes).
+`.ci/run` took 40 minutes 31 seconds of wall time and 200 minutes of
+processor time (186 user, 14 system) on an 8-core machine, from a clean
+checkout with an empty `HOME` and the filter included. The run of the last
+release before the filter took 43 minutes and 259 processor-minutes. The
+aims of 30 minutes and 150 processor-minutes are not met, see the known
+issues.
 
 These run outside CI: `make synth` and `make pnr` (synthesis, layout,
 equivalence and gate-level runs), `make test-icarus` (every directed case of
 the discriminator on Icarus), `make test-analyzer-icarus` and
-`make test-gain-icarus` (every analyzer and gain engine case on Icarus),
-`make checker-firing` (a deliberate fault for each checker assertion) and
-`make formal-gain-planted` (a deliberate fault for each gain engine proof). The test plan is in [doc/verification.rst](doc/verification.rst),
+`make test-gain-icarus` and `make test-filter-icarus` (every analyzer, gain
+engine and filter case on Icarus), `make checker-firing` (a deliberate fault
+for each checker assertion), and `make formal-gain-planted` and
+`make formal-filter-planted` (a deliberate fault for each gain engine and
+filter proof). The test plan is in [doc/verification.rst](doc/verification.rst),
 the design in [doc/design.rst](doc/design.rst) and the review of the plans in
 [doc/design_review.rst](doc/design_review.rst). Which tool runs each step is
 listed in [tools/README.rst](tools/README.rst).
@@ -212,8 +214,8 @@ listed in [tools/README.rst](tools/README.rst).
 ## Measured results
 
 Each figure names the make target that measured it. The targets are the
-requirements' figures, and for the analyzer and the gain engine those of
-their plans.
+requirements' figures, and for the analyzer, the gain engine and the filter
+those of their plans.
 
 Discriminator:
 
@@ -284,19 +286,20 @@ Verification figures:
 
 | Figure | Result | Make target |
 | --- | --- | --- |
-| Line and branch coverage of the whole RTL, three blocks | 99.9 % lines (4,170 of 4,172), 99.7 % branches (2,073 of 2,080), every cover point of the test plan hit | `make coverage` |
+| Line and branch coverage of the whole RTL, four blocks | 99.7 % lines (4,612 of 4,627), 99.4 % branches (2,231 of 2,245), every cover point of the test plan hit | `make coverage` |
 | Line and branch coverage of the analyzer's RTL | 99.7 % lines, 99.6 % branches | `make coverage T='analyzer_%'` |
+| Line and branch coverage of the filter's RTL | 97.1 % lines (442 of 455), 95.8 % branches (158 of 165), every cover point of its chapter hit | `make coverage T='filter_%'` |
 | Line and branch coverage of the gain engine's RTL | 100 % lines (684), 100 % branches (230, one excluded), every cover point of its chapter hit | `make coverage` |
 | Mutants | 90 rows: 86 killed, 4 waived as equivalent with written reasons (m004, m034 in the discriminator, m060 in the analyzer, m071 in the gain engine) | `make mutants` |
 | Analyzer proofs at a small size | 4 properties proved by induction, 10 covers reached | `make formal` |
 | Gain engine proofs at 4 channels | 5 properties proved by k-induction of depth 16, 1 cover reached; each of 8 deliberate faults gives a counterexample | `make formal`, `make formal-gain-planted` |
-| Checker assertions of the discriminator shown to fire by a deliberate fault | 118 of 125 on Verilator, 122 of 125 on the team simulator (123 faults) | `make checker-firing` |
-| Checker assertions of the analyzer shown to fire by a deliberate fault | 124 of 130 on the team simulator, 118 of 130 on Verilator (128 faults) | `make checker-firing` |
-| Checker assertions of the gain engine shown to fire by a deliberate fault | 116 of 116 on the team simulator, 110 of 116 on Verilator (118 faults) | `make checker-firing` |
+| Checker assertions of the discriminator shown to fire by a deliberate fault, every row run on the current checkers | 108 of 122 on Verilator, 112 of 122 on the team simulator (123 faults, 8 of them on lines the RTL has since changed) | `make checker-firing` |
+| Checker assertions of the analyzer shown to fire by a deliberate fault, on the checkers before the sampled `rst_n` and `ENABLE` gating | 124 of 130 on the team simulator, 118 of 130 on Verilator (128 faults) | `make checker-firing` |
+| Checker assertions of the gain engine shown to fire by a deliberate fault, on the current checkers | 116 of 116 on the team simulator, 110 of 116 on Verilator (118 faults) | `make checker-firing` |
 | Directed cases of the discriminator on Icarus, through the netlist | 25 of 25 passed with the model check (the first 23 in three parts, `sync_run_fall` and `switch_off_sweep` alone, not in one call of the target) | `make test-icarus` |
 | Analyzer cases on Icarus, through its netlist | 25 of 25 passed with the model check (23 in one call of the target, `drain_long_walk` and `gate_reads_backlog` alone) | `make test-analyzer-icarus` |
 | Filter proofs with a FIFO of 3 records | 5 properties proved (4 by k-induction, the progress bound of 7 clocks by PDR), 1 cover reached; each of 10 deliberate faults gives a counterexample | `make formal`, `make formal-filter-planted` |
-| Checker assertions of the filter shown to fire by a deliberate fault | 162 rows: 160 fire on the team simulator and 134 on Verilator (the others check for unknown values) | `make checker-firing` |
+| Checker assertions of the filter shown to fire by a deliberate fault | 162 of 164 have a row; all 162 fire on the team simulator and 136 on Verilator (the others check for unknown values) | `make checker-firing` |
 | Filter mutants | 30 rows: 29 killed, 1 waived as equivalent with its written reason (m106) | `make mutants` |
 | Filter cases on Icarus, through its netlist | 21 of 21 passed with the model check | `make test-filter-icarus` |
 | Gain engine cases on Icarus, through its netlist | 29 of 29 passed with the model check (22 in one call of the target, the two coverage cases and the five newest cases alone) | `make test-gain-icarus` |
@@ -373,7 +376,7 @@ section "Known issues in detail" of the test plan.
 - No analyzer, gain engine or filter case reaches a nonzero high word of a 64-bit counter at the top level, because 2^32 events take too long to simulate; the carry is shown in the analyzer's counter unit test only.
 - Five mutants (m004, m034, m060, m071, m106) are waived as equivalent by written reasoning, not by an equivalence tool, and m039 is killed only by a unit test, because the register block never selects a counter past the last one.
 - `make checker-firing` fails and stays outside `make ci`, because some assertions cannot fire on Verilator's two-state runs, some rows' lines have moved, f007 and f016 no longer fire, and the analyzer's and the gain engine's rows were not run again on the current checkers.
-- CI_TIME_LINE
+- `.ci/run` takes 200 processor-minutes and 40 minutes 31 seconds on 8 cores against aims of 150 and 30, because the filter's judge mutants run the 40,000-record judge unit test and the shared compiler cache only cut the mutants' builds; on 2 cores it takes over an hour and a half.
 - Verilator gives no expression coverage and no line points on continuous assignments, so the coverage figure does not cover them.
 - The equivalence checker finds unknown values in the reference of five units, and those proofs pass with the values left free.
 - The gain engine's closed-loop figures are the worst over seeds 1 to 3, so each rests on a few draws and is not a statistical bound.
