@@ -512,7 +512,10 @@ Register map
 ``STATUS`` bits [4:0] read the current state: ``ENABLED`` is ``ENABLE``,
 ``RUNNING`` and ``DRAINING`` the cycle states, ``CLEARING`` the sweep. The
 sticky bits are set by their events and cleared by writing one to them;
-``START`` also clears ``DONE``. A write of one to a sticky bit in the clock in
+``START`` also clears ``DONE``. An upstream loss or a history drop sets
+``LOST`` in clock *t*\ :sub:`r` + ``L_COUNT`` of its record, the clock in
+which that record's counts reach the counters, so ``LOST`` stands from clock
+*t*\ :sub:`r` + ``L_COUNT`` + 1. A write of one to a sticky bit in the clock in
 which its event sets it leaves it set. ``irq`` is high in every clock after
 one in which a sticky bit and its mask bit are both set.
 
