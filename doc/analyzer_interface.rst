@@ -354,8 +354,9 @@ The cycle states are idle, running, draining and done:
   are final. Events that arrive while the analyzer is draining or idle are
   stored as uncounted events.
 
-``RUN_CLOCKS`` counts the clocks in which ``RUNNING`` and ``WARM`` are both
-set. ``TRIGGERS`` counts the counted triggers as they are stored.
+``RUN_CLOCKS`` in clock *t* counts the clocks before *t* in which ``RUNNING``
+and ``WARM`` were both set. ``TRIGGERS`` counts the counted triggers as they
+are stored.
 
 Commands and control changes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
