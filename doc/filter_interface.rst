@@ -611,10 +611,11 @@ in which its event sets it leaves it set. ``irq`` is high in every clock
 after one in which a sticky bit and its mask bit are both set.
 
 ``IDLE`` is 1 when no record is inside the filter. A record is inside from
-the clock after its first beat is transferred until the clock of its second
-output beat's transfer, or until its arrival clock + ``L_JUDGE`` when it is
-dropped. A first beat discarded by framing is inside from the clock after
-its transfer until the clock of the beat that discards it. ``IDLE`` in
+the clock after its first beat is transferred up to and including the clock
+of its second output beat's transfer, or, when it is dropped, up to and
+including its arrival clock + ``L_JUDGE``. A first beat discarded by framing
+is inside from the clock after its transfer up to and including the clock of
+the beat that discards it. ``IDLE`` in
 clock *t* shows the filter as it stood in clock *t* - 1, so a read with
 ``pready`` in clock *p* shows clock *p* - 2.
 
