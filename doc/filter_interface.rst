@@ -13,7 +13,7 @@ it with a flag, removes it, or passes it, each rule by its own setting.
 
 The filter has its own top level, ``slk_filter_top``, and needs only a
 time-ordered stream in the record layout of the discriminator's interface
-specification (section "Output records"). It sends the same layout on. This
+specification (section "Record format"). It sends the same layout on. This
 document describes what you see at the ports and registers of
 ``slk_filter_top``. It is the reference for the filter's testbench and
 transaction-level model, and it decides any disagreement between them and
