@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import functools
 import os
 import re
 import shutil
@@ -25,7 +26,7 @@ BUILD = ROOT / "build"
 WORK = BUILD / "mutants"
 # Whether the tree held only committed files when the run started, before it wrote the table
 COMMITTED = False
-COLUMNS = ["id", "file", "line", "old", "new", "unit", "kind", "test", "status"]
+COLUMNS = ["id", "file", "line", "commit", "old", "new", "unit", "kind", "test", "status"]
 TABLE_HEAD = [
     "# Deliberate test bugs: each row is a one-line fault put into a copy of the RTL",
     "# to see whether the named test catches it. They are never applied to rtl/.",
@@ -35,6 +36,10 @@ TABLE_HEAD = [
     "# (valid, ready, state, count, enable, pop, ...) between underscores; else data.",
     "# Faults: swap ==/!=, &&/||, &/|, +/-, </<=; constant off by one; drop a term;",
     "# invert condition; stuck at 0/1. Status comes from scripts/mutants.py run.",
+    "# The line number is valid at the row's commit. A run follows it to HEAD through",
+    '# the diff between the two and writes it back with HEAD. A row is "line gone" when',
+    '# that diff removes or changes its line, and "not placed", which fails the run,',
+    '# when the line cannot be followed. prune drops only "build error" and "line gone".',
 ]
 
 # Units exclude the package, interfaces, wrappers, checkers and generated tables
@@ -87,6 +92,99 @@ def git(*args, capture=True):
 
 def committed_text(path):
     return git("show", f"HEAD:{path}")
+
+
+class Unplaced(Exception):
+    pass
+
+
+def git_or_unplaced(*args):
+    result = subprocess.run(["git", "-C", str(ROOT), *args], stdout=subprocess.PIPE,
+                            stderr=subprocess.PIPE, text=True)
+    if result.returncode != 0:
+        message = (result.stderr.strip().splitlines() or ["no message"])[-1]
+        raise Unplaced(f"git {args[0]} failed ({message})")
+    return result.stdout
+
+
+@functools.lru_cache(maxsize=None)
+def resolve(commit):
+    result = subprocess.run(["git", "-C", str(ROOT), "rev-parse", "--verify", "--quiet", f"{commit}^{{commit}}"],
+                            stdout=subprocess.PIPE, stderr=subprocess.DEVNULL, text=True)
+    if result.returncode != 0:
+        raise Unplaced(f"commit {commit} is unknown")
+    return result.stdout.strip()
+
+
+@functools.lru_cache(maxsize=None)
+def text_at(commit, path):
+    result = subprocess.run(["git", "-C", str(ROOT), "show", f"{commit}:{path}"], stdout=subprocess.PIPE,
+                            stderr=subprocess.DEVNULL, text=True)
+    if result.returncode != 0:
+        raise Unplaced(f"{path} is not in commit {commit[:12]}")
+    return result.stdout.splitlines()
+
+
+HUNK = re.compile(r"^@@ -(\d+)(?:,(\d+))? \+(\d+)(?:,(\d+))? @@")
+
+
+@functools.lru_cache(maxsize=None)
+def hunks(commit, head, path):
+    # Changes in the amount of white space are not changes, so a reindented line is followed
+    diff = git_or_unplaced("diff", "--no-color", "--no-ext-diff", "--no-renames", "--histogram",
+                           "--ignore-space-change", "-U0", commit, head, "--", path)
+    found = []
+    for text in diff.splitlines():
+        match = HUNK.match(text)
+        if match:
+            removed = 1 if match.group(2) is None else int(match.group(2))
+            added = 1 if match.group(4) is None else int(match.group(4))
+            found.append((int(match.group(1)), removed, added))
+    return found
+
+
+def follow(row, head):
+    # Map the row's line at its commit to head, or None where the diff removes or changes it
+    if "commit" not in row:
+        raise Unplaced("the table has no commit column")
+    if not re.fullmatch(r"[0-9a-f]{7,40}", row["commit"]):
+        raise Unplaced(f"'{row['commit']}' is not a commit hash")
+    commit = resolve(row["commit"])
+    path, number, old = row["file"], int(row["line"]), unescape(row["old"])
+    lines = text_at(commit, path)
+    if number > len(lines) or lines[number - 1].strip() != old:
+        raise Unplaced(f"line {number} of {path} at {row['commit']} does not hold the old text")
+    current = text_at(head, path)
+
+    # With no context, a hunk of no removed lines inserts after its start line
+    shift = 0
+    for start, removed, added in hunks(commit, head, path):
+        if removed == 0:
+            if start >= number:
+                break
+            shift += added
+        elif number < start:
+            break
+        elif number < start + removed:
+            return None
+        else:
+            shift += added - removed
+    moved = number + shift
+    if moved > len(current) or current[moved - 1].strip() != old:
+        raise Unplaced(f"line {number} at {row['commit']} maps to line {moved} at {head[:12]}, "
+                       f"which holds other text")
+    return moved
+
+
+def place(rows, head):
+    # Line at head of every row, None for a line that is gone, or the reason it cannot be followed
+    placed = {}
+    for row in rows:
+        try:
+            placed[row["id"]] = follow(row, head)
+        except Unplaced as error:
+            placed[row["id"]] = str(error)
+    return placed
 
 
 def unit_files():
@@ -351,7 +449,13 @@ def lints(path, new_text, line):
 
 def draw(count, only):
     rows = read_table()
-    taken = {f"{row['file']}:{row['line']}" for row in rows}
+    head = resolve("HEAD")
+    placed = place(rows, head)
+    unplaced = [f"{identifier} ({line})" for identifier, line in placed.items() if isinstance(line, str)]
+    if unplaced:
+        print(f"FAIL draw: rows that cannot be followed to HEAD: {', '.join(unplaced)}")
+        return 1
+    taken = {f"{row['file']}:{placed[row['id']]}" for row in rows}
     entries = {entry["key"]: entry for entry in candidate_lines(only)}
     order = shuffled(sorted(entries))
     wanted = {"control": count // 2, "data": count - count // 2}
@@ -368,6 +472,7 @@ def draw(count, only):
             "id": f"m{next_id:03d}",
             "file": entry["file"],
             "line": entry["line"],
+            "commit": head[:12],
             "old": escape(entry["old"].strip()),
             "new": escape(entry["new"].strip()),
             "unit": os.path.basename(entry["file"])[:-3],
@@ -496,14 +601,6 @@ def tidy(folder, logs):
     shutil.rmtree(folder)
 
 
-def find_line(lines, number, old):
-    # Follow a line that has moved, as long as its text is found exactly once
-    if number <= len(lines) and lines[number - 1].strip() == old:
-        return number
-    matches = [index + 1 for index, text in enumerate(lines) if text.strip() == old]
-    return matches[0] if len(matches) == 1 else None
-
-
 def targets(row):
     # Each simulator column of a message table names a run and takes its result. Make
     # variables may follow the test's name, such as NAME_DUT= for a four-state run.
@@ -513,15 +610,14 @@ def targets(row):
     return [(" ".join([f"test-{test}-{name}", *variables]), name) for name in SIMULATORS if name in row]
 
 
-def run_one(row, timeout):
+def run_one(row, number, timeout):
     folder = WORK / row["id"]
     make_copy(folder)
     path = folder / row["file"]
-    lines = path.read_text().splitlines() if path.exists() else []
-    number = find_line(lines, int(row["line"]), unescape(row["old"]))
-    if number is None:
+    lines = path.read_text().splitlines()
+    if number > len(lines) or lines[number - 1].strip() != unescape(row["old"]):
         shutil.rmtree(folder)
-        return row["id"], {column: "line gone" for _, column in targets(row)}, 0.0, row["line"]
+        return row["id"], {column: "not placed" for _, column in targets(row)}, 0.0, None
     original = lines[number - 1]
     indent = original[:len(original) - len(original.lstrip())]
     lines[number - 1] = indent + unescape(row["new"])
@@ -579,7 +675,7 @@ def baseline(test, timeout):
 
 def uncommitted_rows(chosen):
     # Trial tables under build/ are not committed
-    if WORK.parent in TABLE.parents:
+    if WORK.parent in TABLE.parents or ROOT not in TABLE.parents:
         return []
     try:
         text = git("show", f"HEAD:{TABLE.relative_to(ROOT)}")
@@ -607,8 +703,16 @@ def run(ids, jobs, timeout):
         return 1
     WORK.mkdir(parents=True, exist_ok=True)
 
+    # Follow each row's line to HEAD, which the copies hold
+    head = resolve("HEAD")
+    placed = place(chosen, head)
+    unplaced = [row["id"] for row in chosen if isinstance(placed[row["id"]], str)]
+    for identifier in unplaced:
+        print(f"FAIL mutants: {identifier} cannot be followed to HEAD, {placed[identifier]}", flush=True)
+
     # Check each test unmutated first
-    tests = sorted({target for row in chosen for target, _ in targets(row)})
+    tests = sorted({target for row in chosen for target, _ in targets(row)
+                    if isinstance(placed[row["id"]], int)})
     ready = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         for test, (state, seconds) in zip(tests, pool.map(lambda test: baseline(test, timeout), tests)):
@@ -619,29 +723,37 @@ def run(ids, jobs, timeout):
     lines_now = {}
     pending = []
     for row in chosen:
-        if not all(ready[target] for target, _ in targets(row)):
+        if row["id"] in unplaced:
+            results[row["id"]] = {column: "not placed" for _, column in targets(row)}
+        elif placed[row["id"]] is None:
+            results[row["id"]] = {column: "line gone" for _, column in targets(row)}
+            print(f"mutant: {row['id']} line gone, the diff from {row['commit']} removes or changes it", flush=True)
+        elif not all(ready[target] for target, _ in targets(row)):
             results[row["id"]] = {column: "not run" for _, column in targets(row)}
             print(f"mutant: {row['id']} not run, {row['test']} has no passing baseline", flush=True)
         else:
             pending.append(row)
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = [pool.submit(run_one, row, timeout) for row in pending]
+        futures = [pool.submit(run_one, row, placed[row["id"]], timeout) for row in pending]
         for done, future in enumerate(concurrent.futures.as_completed(futures), start=1):
             identifier, status, seconds, number = future.result()
             results[identifier] = status
-            lines_now[identifier] = number
+            if number is not None:
+                lines_now[identifier] = number
             shown = ", ".join(f"{column} {state}" if BY_MESSAGE else state for column, state in status.items())
             print(f"mutant: {identifier} {shown} ({seconds:.0f} s) [{done}/{len(pending)}]", flush=True)
             # Write each result as it comes, so a long run that is stopped keeps what it judged
             row = next(row for row in rows if row["id"] == identifier)
             row.update(status)
-            row["line"] = number
+            if number is not None:
+                row["line"], row["commit"] = number, head[:12]
             write_table(rows)
 
+    # Keep each line number with the commit at which it is valid
     for row in rows:
         row.update(results.get(row["id"], {}))
         if row["id"] in lines_now:
-            row["line"] = lines_now[row["id"]]
+            row["line"], row["commit"] = lines_now[row["id"]], head[:12]
     write_table(rows)
     if BY_MESSAGE:
         return summarize_firing(chosen)
@@ -652,6 +764,10 @@ def run(ids, jobs, timeout):
     killed = counts.get("killed", 0)
     judged = killed + counts.get("survived", 0)
     print("mutants: " + ", ".join(f"{count} {status}" for status, count in sorted(counts.items())))
+    unplaced = [row["id"] for row in chosen if row["status"] == "not placed"]
+    if unplaced:
+        print(f"FAIL mutants: {len(unplaced)} rows cannot be followed to HEAD ({', '.join(unplaced)})")
+        return 1
     # The block and each companion block have their own waiver limit
     waivers = read_waivers()
     design = {row["id"]: "analyzer" if row["unit"].startswith("slk_analyzer_")
@@ -689,12 +805,39 @@ def summarize_firing(chosen):
 
 
 def prune():
-    # Drop rows that do not build or whose line has gone
+    # Drop rows that do not build, and rows whose line the diff to HEAD still removes
     rows = read_table()
-    kept = [row for row in rows if row["status"] not in ("build error", "line gone")]
+    placed = place(rows, resolve("HEAD"))
+    kept = []
+    for row in rows:
+        if row["status"] == "build error" or (row["status"] == "line gone" and placed[row["id"]] is None):
+            continue
+        if row["status"] == "line gone":
+            print(f"prune: keep {row['id']}, its line is found again or cannot be followed ({placed[row['id']]})")
+        kept.append(row)
     write_table(kept)
     print(f"prune: {len(rows) - len(kept)} rows dropped, {len(kept)} kept")
     return 0
+
+
+def show_places(ids):
+    # Print where each row's line is at HEAD, without running anything
+    rows = [row for row in read_table() if not ids or row["id"] in ids]
+    head = resolve("HEAD")
+    placed = place(rows, head)
+    failed = 0
+    for row in rows:
+        line = placed[row["id"]]
+        if isinstance(line, str):
+            failed += 1
+            print(f"place: {row['id']} FAIL {line}")
+        elif line is None:
+            print(f"place: {row['id']} line gone, the diff from {row['commit']} removes or changes it")
+        else:
+            print(f"place: {row['id']} {row['file']}:{line} at {head[:12]} (line {row['line']} at {row['commit']})")
+    print(f"place: {len(rows) - failed} of {len(rows)} rows followed to HEAD")
+    print("PASS place" if not failed else "FAIL place: some rows cannot be followed")
+    return 0 if not failed else 1
 
 
 def main():
@@ -711,6 +854,8 @@ def main():
     run_parser.add_argument("--message", action="store_true",
                             help="judge each simulator column by the row's assertion message")
     commands.add_parser("prune", help="drop rows that do not build or whose line is gone")
+    place_parser = commands.add_parser("place", help="show where each row's line is at HEAD")
+    place_parser.add_argument("ids", nargs="*")
     parser.add_argument("--table", type=Path, default=TABLE, help="table file (for trials)")
     parser.add_argument("--build", type=Path, default=Path("build"), help="build folder of this tree")
     args = parser.parse_args()
@@ -722,6 +867,8 @@ def main():
     if args.command == "run":
         BY_MESSAGE = args.message
         return run(set(args.ids), args.jobs, args.timeout)
+    if args.command == "place":
+        return show_places(set(args.ids))
     return prune()
 
 
