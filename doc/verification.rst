@@ -979,11 +979,12 @@ but f216 and the four-state rows f363 to f368 also before the reset gating,
 so their results are those of the older checkers.
 
 The committed RTL has changed under eight rows of the discriminator since
-they were written. Their line now holds other text, and the row's old text
-is either gone or found on more than one line, so the script cannot place
-the fault and records ``line gone`` on both simulators. Twenty-nine other
-rows found their text on a moved line, and the table now gives the new line
-number.
+they were written, and the table records ``line gone`` for them on both
+simulators. Followed through the history, the lines of f011, f012 and f108
+are changed, and the lines of f002, f003, f004, f006 and f044 have moved to
+lines that hold the same text as other lines of their file. These five have
+not been run on their moved lines. Twenty-nine other rows were run on moved
+lines, and the table gives the new line number.
 
 .. list-table::
    :header-rows: 1
@@ -1323,6 +1324,64 @@ of which passed.
      - all 13 reached, the fewest being ``cover_reset_while_valid`` (2,
        one from each seed of ``reset_mid_traffic``) and
        ``cover_partial_strobe`` (25)
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds the deliberate test bugs of all four blocks.
+Each row is a one-line fault, and ``make mutants`` applies every row to its
+own copy of the tree and runs the test that the row names. Rows are added by
+``python3 scripts/mutants.py draw``, which takes half of each draw from control
+lines. A row leaves the table only through ``python3 scripts/mutants.py
+prune``, which drops rows recorded as ``build error`` and rows recorded as
+``line gone`` whose line is still gone at HEAD.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Rows
+     - On control lines
+   * - discriminator
+     - 32 (m001 to m034)
+     - 15
+   * - analyzer
+     - 30 (m035 to m064)
+     - 15
+   * - gain engine
+     - 30 (m065 to m094)
+     - 15
+   * - filter
+     - 30 (m095 to m124)
+     - 15
+
+Each row gives its line number together with the commit at which that number
+is valid. Before a run, the script follows the line from that commit to HEAD
+through ``git diff -U0`` hunk by hunk, ignoring changes in the amount of white
+space. The copies are made from HEAD, so uncommitted edits take no part. A row
+whose line the diff removes or changes is recorded as ``line gone``. A row
+that cannot be followed, because its commit is unknown, its file is missing at
+either end or its line lands on other text, is recorded as ``not placed`` and
+fails the run. After the run, each row that ran is given its line at HEAD
+together with HEAD. You can see where every row lands without a run:
+
+.. code-block:: sh
+
+   python3 scripts/mutants.py place
+
+The firing table of the bound checkers is followed in the same way. The
+discriminator has no rows m010 and m023. The line of m010 was removed from the
+baseline unit, and the line of m023 is the reset test of the pile-up unit that
+m031 faults.
+
+Of the discriminator's 32 rows, 29 are killed and m004 and m034 are waived as
+equivalent in ``dv/mutants/waivers.tsv``, which uses both of the block's
+waivers. Row m020 (``step_q <= '1`` after a take in the gate-sum engine)
+survives. It holds the engine busy for one more clock after each event, which
+delays the next close by a clock and changes no record field. It also
+survived ``top_loss_burst``, ``top_stall`` and ``top_pileup_shapes``, and no
+check of the testbench or the bound checkers looks at the clock in which a
+waiting event closes.
 
 Multiplicity analyzer
 ---------------------
@@ -4346,6 +4405,11 @@ The README lists each known issue in one line. This section gives the detail.
   m039 is killed only by the counter bank's unit test, because the register
   block never selects a counter index past the last one.
 
+* Mutant m020 survives, so ``make mutants`` fails. Its fault holds the gate-sum
+  engine busy for one clock more after each event, and no check looks at the
+  clock in which a waiting event closes. The discriminator has no waiver left
+  for it.
+
 * ``make checker-firing`` fails (it stays outside ``make ci``). Every row of
   the discriminator was run again on the current checkers: 108 of its 122
   assertions with a row fired on Verilator and 112 on the team simulator. Eight
@@ -4373,12 +4437,13 @@ The README lists each known issue in one line. This section gives the detail.
   stalled beat and a beat in reset, which an engine that never stalls and
   follows its reset input cannot give), so their faults are in the testbench.
 
-* The scripts in ``scripts/`` grew from 911 to 1,023 lines, where the aim was
+* The scripts in ``scripts/`` grew from 911 to 1,229 lines, where the aim was
   to keep them at their size. The mutant script gained the run of the
   checker-firing table by assertion message, the log trimming that keeps a
   planted fault's copy from filling the disk, the baseline taken from the runs
-  of ``make test``, the lint of a gain engine mutant in its own file list, and
-  make variables after a firing row's test.
+  of ``make test``, the lint of a gain engine mutant in its own file list,
+  make variables after a firing row's test, and the following of a row's line
+  through the history.
 
 * ``.ci/run`` took 40 minutes 31 seconds of wall time and 200 minutes of
   processor time (186 user, 14 system) on 8 cores, with the filter included,
