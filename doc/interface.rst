@@ -339,7 +339,11 @@ samples *n*\ :sub:`a` to *e*. A rejected arm is counted in ``REJECTED``, and
 the channel can arm again at sample *e* + 1. A trigger is counted in
 ``TRIGGERS`` and starts a hold-off over samples *e* + 1 to *e* + ``HOLDOFF``,
 during which no arm starts. ``HOLDOFF`` is at least 16, which the event
-processor's throughput relies on.
+processor's throughput relies on. The pile-up figure of the requirements
+needs ``HOLDOFF`` at 16. At the reset value of 32, a second pulse that rises
+after the pile-up detector has returned to ``IDLE`` but inside the first
+trigger's hold-off is neither marked nor triggered, so the pair is not
+flagged.
 
 A channel whose ``ENABLE`` or ``RUN`` goes low during an arm finishes the arm
 and its event, and arms nothing new.
@@ -354,7 +358,9 @@ With *a* = -*y(m* - 1) > 0 and *b* = *y(m)* >= 0, the raw fraction is
 computed by six compare-and-subtract steps (no divider). The fraction-
 correction table then gives the final fraction *f* = ``FRACTION_TABLE[q]``,
 using the entry as it stands when the trigger looks it up. The table is
-shared by all channels and is the identity after reset.
+shared by all channels and is the identity after reset. The time-stamp figure
+of the requirements needs a table fitted to the detector's pulse shape at the
+``CFD_DELAY`` and ``CFD_FRACTION`` in use.
 
 The record's time stamp is the time of sample *m* - 1 plus *f*/64 of a
 sample. The integer sample *k* = *m* - 1 is the trigger's reference for its

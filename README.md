@@ -232,6 +232,15 @@ Discriminator:
 | Time-stamp rms error, identity table (for reference) | 137.8 ps | | `make measure` (timing) |
 | Merger sustained rate, TREADY high, all queues full | 3.0 clocks per record | 4 | `make test T=merger` |
 
+The class agreement, pile-up and time-stamp rows were measured with
+`THRESHOLD` 40, `HOLDOFF` 16, `TAIL_WINDOW` 200 and every other channel
+setting at reset, and the rate and stall rows at reset. The pulses rise in
+2 ns (10 to 90 %) and decay with 3.5 ns prompt and 60 ns slow light, on
+4 LSB rms of white noise. The loaded fraction table,
+`dv/tests/cases/fraction_table_2ns.txt`, was fitted by
+`python -m slk_model.calibrate` to noise-free pulses of this shape from 500 to
+8000 LSB at these settings, so the time-stamp figure holds for this shape.
+
 Multiplicity analyzer:
 
 | Figure | Result | Target | Make target |
