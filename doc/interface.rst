@@ -741,10 +741,13 @@ reported.
 
 "In flight" means any channel with an arm in progress, a trigger on its way to
 the integrator or a held event, any event in the processor, or any record in
-the merger. A channel with ``RUN`` and its ``ENABLE`` bit both set also counts
-as in flight, because any sample may start an arm, and so does a channel in
-the five clocks after either bit clears, while its last armable samples pass
-the input register and the ``L_BUSY`` (4) clocks of the arming step.
+the merger. A channel also counts as in flight in clocks *t* + 2 to *t* + 5
+of every sample *t* that arrives with ``RUN`` and its ``ENABLE`` bit both set
+and no ``APPLY`` pending, because that sample may start an arm while it
+passes the ``L_BUSY`` (4) clocks from the conditioner's output to the arming
+step. The channel therefore stays in flight for five clocks after either bit
+clears or an ``APPLY`` becomes pending. An idle channel with an ``APPLY`` is
+out of flight in the five clocks from two before the copy to two after it.
 
 Time stamps inside the block
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
