@@ -976,9 +976,11 @@ Global registers
      - inactive bank word *i* = 32 *c* + bin: [15:0] ``LOW``,
        [31:16] ``HIGH``
 
-``STATUS`` bits 0 to 2 and 5 are read-only. A write to ``STATUS`` with
-``pstrb[0]`` set clears the W1C bits written as 1 and is not an error.
-``STATUS.IDLE`` is 1 when nothing is in flight.
+``STATUS`` bits 0 to 2 and 5 are read-only. A write to ``STATUS`` is never an
+error, whatever ``pstrb`` is, and with ``pstrb[0]`` set it clears the W1C bits
+written as 1. ``STATUS.IDLE`` is 1 in a clock in which nothing is in flight
+and ``RUN`` was 0 in the clock before, so it reads 0 whenever ``RUN`` is 1,
+even with no channel enabled.
 
 The threshold window always reaches the inactive bank. After a ``SWAP``, it
 reaches the bank that was active before. Software fills the inactive bank,
