@@ -982,6 +982,9 @@ written as 1. ``STATUS.IDLE`` is 1 in a clock in which nothing is in flight
 and ``RUN`` was 0 in the clock before, so it reads 0 whenever ``RUN`` is 1,
 even with no channel enabled.
 
+A ``COMMAND`` write may set several bits, and each of them acts. ``SNAPSHOT``
+together with ``SNAPSHOT_CLEAR`` acts as ``SNAPSHOT_CLEAR``.
+
 The threshold window always reaches the inactive bank. After a ``SWAP``, it
 reaches the bank that was active before. Software fills the inactive bank,
 then swaps, and may then fill the other bank for the next swap.
