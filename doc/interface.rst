@@ -1231,8 +1231,9 @@ at the merger.
 A clock is *enabled* for a channel when ``RUN`` and the channel's ``ENABLE``
 bit are both 1. An enabled clock is *dead* when a new pulse could not start a
 trigger: the channel is in warm-up, an arm is in progress, the sample is in a
-hold-off, the event queue is full, or an ``APPLY`` is pending. Every other
-enabled clock is *live*, so ``LIVE`` + ``DEAD`` equals the enabled time. The
+hold-off, the event queue is full, or an ``APPLY`` is pending. The first
+sample of an arm is live, and its later samples are dead. Every other enabled
+clock is *live*, so ``LIVE`` + ``DEAD`` equals the enabled time. The
 live and dead counts refer to the sample at the arming step, which is a fixed
 number of clocks after the input port, so a snapshot splits them a few clocks
 later than it splits the input.
