@@ -837,9 +837,11 @@ or as dropped, in the usual way.
 From the first clock in which the channel is off, its baseline, noise and
 excursion tracker, its stuck-bit monitor and its warm-up stand still.
 ``BASELINE_STATUS``, ``NOISE_STATUS``, ``STUCK`` and the ``EXCURSION`` and
-``SETTLED`` bits keep their values, and ``WARMUP`` reads 0. Writing 1 to a
-``STUCK`` bit still clears it. An ``APPLY`` is copied as for any idle channel,
-and a change of polarity made while the channel is off starts no warm-up.
+``SETTLED`` bits keep the values of the earlier samples, and ``WARMUP`` reads
+0, each from the clock that `Per-channel registers`_ gives for the first
+sample of the off channel. Writing 1 to a ``STUCK`` bit still clears it. An
+``APPLY`` is copied as for any idle channel, and a change of polarity made
+while the channel is off starts no warm-up.
 
 An enable clock *t*\ :sub:`w` returns the channel to its state after reset:
 
@@ -1108,7 +1110,7 @@ set (RO).
      - 0 to 4095
      - 0
 
-Status and counters of channel *c*, all at the same window:
+Status words of channel *c*, at the same window:
 
 .. list-table::
    :header-rows: 1
@@ -1117,23 +1119,47 @@ Status and counters of channel *c*, all at the same window:
      - Name
      - Access
      - Fields
+     - Shows sample *t* from clock
    * - 0x80
      - ``BASELINE_STATUS``
      - RO
      - [23:0] baseline *B*, Q14.10
+     - *t* + 10, for an evaluated sample *t*
    * - 0x84
      - ``NOISE_STATUS``
      - RO
      - [23:0] noise estimate *N*, Q14.10
+     - *t* + 10, for an evaluated sample *t*
    * - 0x88
      - ``STUCK``
      - W1C
      - [13:0] stuck-at-0 bits, [29:16] stuck-at-1 bits
+     - *t* + 2, for the last sample *t* of a window and for an enable clock
+       *t*
    * - 0x8C
      - ``CHANNEL_STATUS``
      - RO
      - [0] ``EXCURSION``, [1] ``WARMUP``, [2] ``SETTLED``, [3] ``IDLE``
        (nothing of this channel in flight; see `Time base and sync`_)
+     - ``EXCURSION`` and ``SETTLED`` *t* + 10, for an evaluated sample *t*.
+       ``WARMUP`` *t* + 2, for every sample *t*. ``IDLE`` the state of the
+       clock read.
+
+A read returns the effect of sample *t* when its second access-phase clock
+is the clock in the last column or later. Fields with the same entry change
+in the same clock. Fields with different entries can show the effects of one
+sample in different clocks, for example ``WARMUP`` and ``SETTLED`` at the seed
+sample of a warm-up.
+
+Counters of channel *c*, each read from its snapshot (see `Counters`_):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
    * - 0xA0
      - ``TRIGGERS``
      - RO
@@ -1207,36 +1233,44 @@ never the live counters.
 
    * - Counter
      - Counts
+     - Counted in clock
    * - ``TRIGGERS``
      - triggers, lost ones included
+     - *e* + 6
    * - ``REJECTED``
      - arms rejected by the width test or for lack of a crossing
+     - *e* + 6
    * - ``LOST``
      - triggers lost to a full event queue
+     - *e* + 14
    * - ``DROPPED``
      - records dropped by the merger
+     - two clocks after the refused record arrived at the merger
    * - ``GAMMA`` to ``INVALID``
      - records sent on the output, by class
+     - one clock after the handshake of the record's second beat
    * - ``PILEUP_FLAGGED``
      - records sent with any of flag bits 0 to 2
+     - one clock after the handshake of the record's second beat
    * - ``OVER_RANGE``, ``MISSING``
      - bad samples while the channel is enabled
+     - *t* + 2
    * - ``LIVE``, ``DEAD``
      - enabled clocks, split as below
+     - *t* + 6
 
-Records are counted in their class one clock after the handshake of their
-second beat, and a drop is counted two clocks after the refused record arrived
-at the merger.
+Here *e* is the decision sample of the trigger or rejected arm, and *t* the
+sample counted. One snapshot can therefore split the counts of one trigger or
+one sample. A lost trigger is in ``TRIGGERS`` eight clocks before it is in
+``LOST``, and a bad sample is in ``OVER_RANGE`` or ``MISSING`` four clocks
+before it is in ``LIVE`` or ``DEAD``.
 
 A clock is *enabled* for a channel when ``RUN`` and the channel's ``ENABLE``
 bit are both 1. An enabled clock is *dead* when a new pulse could not start a
 trigger: the channel is in warm-up, an arm is in progress, the sample is in a
 hold-off, the event queue is full, or an ``APPLY`` is pending. The first
 sample of an arm is live, and its later samples are dead. Every other enabled
-clock is *live*, so ``LIVE`` + ``DEAD`` equals the enabled time. The
-live and dead counts refer to the sample at the arming step, which is a fixed
-number of clocks after the input port, so a snapshot splits them a few clocks
-later than it splits the input.
+clock is *live*, so ``LIVE`` + ``DEAD`` equals the enabled time.
 
 Conservation: every trigger ends as exactly one record on the output or one
 count in ``LOST`` or ``DROPPED``. Summed over any sequence of snapshots and
@@ -1248,11 +1282,12 @@ Snapshot and clear
 
 ``COMMAND.SNAPSHOT`` copies every counter of every channel, and ``now``, into
 the readable snapshots at the end of the clock that completes the write.
-``COMMAND.SNAPSHOT_CLEAR`` makes the same copy and, on the same clock edge,
-loads each counter with that clock's increment (0 or 1). The snapshot holds
-the count before the increment, so the snapshot plus the new counter value
-always equals the old count plus the increment, and no count is lost or
-counted twice.
+A snapshot therefore holds every count made in an earlier clock, and none made
+in that clock or later. ``COMMAND.SNAPSHOT_CLEAR`` makes the same copy and,
+on the same clock edge, loads each counter with that clock's increment (0 or
+1). The snapshot holds the count before the increment, so the snapshot plus
+the new counter value always equals the old count plus the increment, and no
+count is lost or counted twice.
 
 Latency constants
 -----------------
