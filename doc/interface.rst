@@ -518,7 +518,7 @@ Marks and triggers are matched by onset in both directions: a later pulse
 inside an earlier event's gate flags the earlier event, and an earlier pulse
 whose onset lies inside a later event's gate, which ``PRE`` can reach, flags
 the later event. "Previous trigger" and earlier marks count only from the
-start of the channel's latest warm-up.
+start of the channel's latest warm-up before the event's onset.
 
 At a gate edge the rule is exact. For an event with gate start *s* and total
 length *L*, a second pulse whose onset is *s* + *L* - 1 flags it, and one whose
@@ -851,8 +851,8 @@ An enable clock *t*\ :sub:`w` returns the channel to its state after reset:
 * the stuck-bit windows restart at *t*\ :sub:`w`, and ``STUCK`` is cleared;
 * the hold-off and the busy samples of earlier arms and triggers end at
   *t*\ :sub:`w` - 1;
-* earlier triggers and marks no longer flag events that open after the
-  warm-up starts (see `Event flags`_).
+* earlier triggers and marks no longer flag the events of later arms (see
+  `Event flags`_).
 
 The trigger and the pile-up detector look back at most 16 samples and arm or
 mark nothing during the warm-up, so from the end of the warm-up the channel
@@ -863,9 +863,10 @@ channel was switched off is still reported on its next record.
 
 If the bit is set again before the channel is idle, the enable clock acts as
 above, and the arm in progress and the held events are still finished. An arm
-in progress at *t*\ :sub:`w` is decided and forms its event as usual, but it
-makes no sample from *t*\ :sub:`w` on busy, and a trigger it ends in starts no
-hold-off.
+in progress at *t*\ :sub:`w` is decided and forms its event as usual, and the
+triggers and marks from before *t*\ :sub:`w` still flag that event. The arm
+makes no sample from *t*\ :sub:`w` on busy, and a trigger it ends in starts
+no hold-off.
 
 Register map
 ------------
