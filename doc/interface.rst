@@ -339,7 +339,11 @@ samples *n*\ :sub:`a` to *e*. A rejected arm is counted in ``REJECTED``, and
 the channel can arm again at sample *e* + 1. A trigger is counted in
 ``TRIGGERS`` and starts a hold-off over samples *e* + 1 to *e* + ``HOLDOFF``,
 during which no arm starts. ``HOLDOFF`` is at least 16, which the event
-processor's throughput relies on.
+processor's throughput relies on. The pile-up figure of the requirements
+needs ``HOLDOFF`` at 16. At the reset value of 32, a second pulse that rises
+after the pile-up detector has returned to ``IDLE`` but inside the first
+trigger's hold-off is neither marked nor triggered, so the pair is not
+flagged.
 
 A channel whose ``ENABLE`` or ``RUN`` goes low during an arm finishes the arm
 and its event, and arms nothing new.
@@ -354,7 +358,9 @@ With *a* = -*y(m* - 1) > 0 and *b* = *y(m)* >= 0, the raw fraction is
 computed by six compare-and-subtract steps (no divider). The fraction-
 correction table then gives the final fraction *f* = ``FRACTION_TABLE[q]``,
 using the entry as it stands when the trigger looks it up. The table is
-shared by all channels and is the identity after reset.
+shared by all channels and is the identity after reset. The time-stamp figure
+of the requirements needs a table fitted to the detector's pulse shape at the
+``CFD_DELAY`` and ``CFD_FRACTION`` in use.
 
 The record's time stamp is the time of sample *m* - 1 plus *f*/64 of a
 sample. The integer sample *k* = *m* - 1 is the trigger's reference for its
@@ -512,7 +518,7 @@ Marks and triggers are matched by onset in both directions: a later pulse
 inside an earlier event's gate flags the earlier event, and an earlier pulse
 whose onset lies inside a later event's gate, which ``PRE`` can reach, flags
 the later event. "Previous trigger" and earlier marks count only from the
-start of the channel's latest warm-up.
+start of the channel's latest warm-up before the event's onset.
 
 At a gate edge the rule is exact. For an event with gate start *s* and total
 length *L*, a second pulse whose onset is *s* + *L* - 1 flags it, and one whose
@@ -735,10 +741,13 @@ reported.
 
 "In flight" means any channel with an arm in progress, a trigger on its way to
 the integrator or a held event, any event in the processor, or any record in
-the merger. A channel with ``RUN`` and its ``ENABLE`` bit both set also counts
-as in flight, because any sample may start an arm, and so does a channel in
-the five clocks after either bit clears, while its last armable samples pass
-the input register and the ``L_BUSY`` (4) clocks of the arming step.
+the merger. A channel also counts as in flight in clocks *t* + 2 to *t* + 5
+of every sample *t* that arrives with ``RUN`` and its ``ENABLE`` bit both set
+and no ``APPLY`` pending, because that sample may start an arm while it
+passes the ``L_BUSY`` (4) clocks from the conditioner's output to the arming
+step. The channel therefore stays in flight for five clocks after either bit
+clears or an ``APPLY`` becomes pending. An idle channel with an ``APPLY`` is
+out of flight in the five clocks from two before the copy to two after it.
 
 Time stamps inside the block
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -828,9 +837,11 @@ or as dropped, in the usual way.
 From the first clock in which the channel is off, its baseline, noise and
 excursion tracker, its stuck-bit monitor and its warm-up stand still.
 ``BASELINE_STATUS``, ``NOISE_STATUS``, ``STUCK`` and the ``EXCURSION`` and
-``SETTLED`` bits keep their values, and ``WARMUP`` reads 0. Writing 1 to a
-``STUCK`` bit still clears it. An ``APPLY`` is copied as for any idle channel,
-and a change of polarity made while the channel is off starts no warm-up.
+``SETTLED`` bits keep the values of the earlier samples, and ``WARMUP`` reads
+0, each from the clock that `Per-channel registers`_ gives for the first
+sample of the off channel. Writing 1 to a ``STUCK`` bit still clears it. An
+``APPLY`` is copied as for any idle channel, and a change of polarity made
+while the channel is off starts no warm-up.
 
 An enable clock *t*\ :sub:`w` returns the channel to its state after reset:
 
@@ -840,8 +851,8 @@ An enable clock *t*\ :sub:`w` returns the channel to its state after reset:
 * the stuck-bit windows restart at *t*\ :sub:`w`, and ``STUCK`` is cleared;
 * the hold-off and the busy samples of earlier arms and triggers end at
   *t*\ :sub:`w` - 1;
-* earlier triggers and marks no longer flag events that open after the
-  warm-up starts (see `Event flags`_).
+* earlier triggers and marks no longer flag the events of later arms (see
+  `Event flags`_).
 
 The trigger and the pile-up detector look back at most 16 samples and arm or
 mark nothing during the warm-up, so from the end of the warm-up the channel
@@ -852,9 +863,10 @@ channel was switched off is still reported on its next record.
 
 If the bit is set again before the channel is idle, the enable clock acts as
 above, and the arm in progress and the held events are still finished. An arm
-in progress at *t*\ :sub:`w` is decided and forms its event as usual, but it
-makes no sample from *t*\ :sub:`w` on busy, and a trigger it ends in starts no
-hold-off.
+in progress at *t*\ :sub:`w` is decided and forms its event as usual, and the
+triggers and marks from before *t*\ :sub:`w` still flag that event. The arm
+makes no sample from *t*\ :sub:`w` on busy, and a trigger it ends in starts
+no hold-off.
 
 Register map
 ------------
@@ -967,9 +979,14 @@ Global registers
      - inactive bank word *i* = 32 *c* + bin: [15:0] ``LOW``,
        [31:16] ``HIGH``
 
-``STATUS`` bits 0 to 2 and 5 are read-only. A write to ``STATUS`` with
-``pstrb[0]`` set clears the W1C bits written as 1 and is not an error.
-``STATUS.IDLE`` is 1 when nothing is in flight.
+``STATUS`` bits 0 to 2 and 5 are read-only. A write to ``STATUS`` is never an
+error, whatever ``pstrb`` is, and with ``pstrb[0]`` set it clears the W1C bits
+written as 1. ``STATUS.IDLE`` is 1 in a clock in which nothing is in flight
+and ``RUN`` was 0 in the clock before, so it reads 0 whenever ``RUN`` is 1,
+even with no channel enabled.
+
+A ``COMMAND`` write may set several bits, and each of them acts. ``SNAPSHOT``
+together with ``SNAPSHOT_CLEAR`` acts as ``SNAPSHOT_CLEAR``.
 
 The threshold window always reaches the inactive bank. After a ``SWAP``, it
 reaches the bank that was active before. Software fills the inactive bank,
@@ -1094,7 +1111,7 @@ set (RO).
      - 0 to 4095
      - 0
 
-Status and counters of channel *c*, all at the same window:
+Status words of channel *c*, at the same window:
 
 .. list-table::
    :header-rows: 1
@@ -1103,23 +1120,47 @@ Status and counters of channel *c*, all at the same window:
      - Name
      - Access
      - Fields
+     - Shows sample *t* from clock
    * - 0x80
      - ``BASELINE_STATUS``
      - RO
      - [23:0] baseline *B*, Q14.10
+     - *t* + 10, for an evaluated sample *t*
    * - 0x84
      - ``NOISE_STATUS``
      - RO
      - [23:0] noise estimate *N*, Q14.10
+     - *t* + 10, for an evaluated sample *t*
    * - 0x88
      - ``STUCK``
      - W1C
      - [13:0] stuck-at-0 bits, [29:16] stuck-at-1 bits
+     - *t* + 2, for the last sample *t* of a window and for an enable clock
+       *t*
    * - 0x8C
      - ``CHANNEL_STATUS``
      - RO
      - [0] ``EXCURSION``, [1] ``WARMUP``, [2] ``SETTLED``, [3] ``IDLE``
        (nothing of this channel in flight; see `Time base and sync`_)
+     - ``EXCURSION`` and ``SETTLED`` *t* + 10, for an evaluated sample *t*.
+       ``WARMUP`` *t* + 2, for every sample *t*. ``IDLE`` the state of the
+       clock read.
+
+A read returns the effect of sample *t* when its second access-phase clock
+is the clock in the last column or later. Fields with the same entry change
+in the same clock. Fields with different entries can show the effects of one
+sample in different clocks, for example ``WARMUP`` and ``SETTLED`` at the seed
+sample of a warm-up.
+
+Counters of channel *c*, each read from its snapshot (see `Counters`_):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
    * - 0xA0
      - ``TRIGGERS``
      - RO
@@ -1193,35 +1234,44 @@ never the live counters.
 
    * - Counter
      - Counts
+     - Counted in clock
    * - ``TRIGGERS``
      - triggers, lost ones included
+     - *e* + 6
    * - ``REJECTED``
      - arms rejected by the width test or for lack of a crossing
+     - *e* + 6
    * - ``LOST``
      - triggers lost to a full event queue
+     - *e* + 14
    * - ``DROPPED``
      - records dropped by the merger
+     - two clocks after the refused record arrived at the merger
    * - ``GAMMA`` to ``INVALID``
      - records sent on the output, by class
+     - one clock after the handshake of the record's second beat
    * - ``PILEUP_FLAGGED``
      - records sent with any of flag bits 0 to 2
+     - one clock after the handshake of the record's second beat
    * - ``OVER_RANGE``, ``MISSING``
      - bad samples while the channel is enabled
+     - *t* + 2
    * - ``LIVE``, ``DEAD``
      - enabled clocks, split as below
+     - *t* + 6
 
-Records are counted in their class one clock after the handshake of their
-second beat, and a drop is counted two clocks after the refused record arrived
-at the merger.
+Here *e* is the decision sample of the trigger or rejected arm, and *t* the
+sample counted. One snapshot can therefore split the counts of one trigger or
+one sample. A lost trigger is in ``TRIGGERS`` eight clocks before it is in
+``LOST``, and a bad sample is in ``OVER_RANGE`` or ``MISSING`` four clocks
+before it is in ``LIVE`` or ``DEAD``.
 
 A clock is *enabled* for a channel when ``RUN`` and the channel's ``ENABLE``
 bit are both 1. An enabled clock is *dead* when a new pulse could not start a
 trigger: the channel is in warm-up, an arm is in progress, the sample is in a
-hold-off, the event queue is full, or an ``APPLY`` is pending. Every other
-enabled clock is *live*, so ``LIVE`` + ``DEAD`` equals the enabled time. The
-live and dead counts refer to the sample at the arming step, which is a fixed
-number of clocks after the input port, so a snapshot splits them a few clocks
-later than it splits the input.
+hold-off, the event queue is full, or an ``APPLY`` is pending. The first
+sample of an arm is live, and its later samples are dead. Every other enabled
+clock is *live*, so ``LIVE`` + ``DEAD`` equals the enabled time.
 
 Conservation: every trigger ends as exactly one record on the output or one
 count in ``LOST`` or ``DROPPED``. Summed over any sequence of snapshots and
@@ -1233,11 +1283,12 @@ Snapshot and clear
 
 ``COMMAND.SNAPSHOT`` copies every counter of every channel, and ``now``, into
 the readable snapshots at the end of the clock that completes the write.
-``COMMAND.SNAPSHOT_CLEAR`` makes the same copy and, on the same clock edge,
-loads each counter with that clock's increment (0 or 1). The snapshot holds
-the count before the increment, so the snapshot plus the new counter value
-always equals the old count plus the increment, and no count is lost or
-counted twice.
+A snapshot therefore holds every count made in an earlier clock, and none made
+in that clock or later. ``COMMAND.SNAPSHOT_CLEAR`` makes the same copy and,
+on the same clock edge, loads each counter with that clock's increment (0 or
+1). The snapshot holds the count before the increment, so the snapshot plus
+the new counter value always equals the old count plus the increment, and no
+count is lost or counted twice.
 
 Latency constants
 -----------------
