@@ -486,6 +486,14 @@ the reset. The long runs that measure the figures of merit are kept in
        The records after each load must follow the new time base and leave
        in its order, with the merger's checker silent.
      - time base and sync, time order within a run
+   * - ``top_sync_status``
+     - team 1, 2; Verilator 1, 2
+     - ``STATUS`` read as it stood in clock *t*\ :sub:`0` + 2, + 3 and + 4
+       of a sync edge, for a load with ``RUN`` at 0 and for a miss with
+       ``RUN`` at 1. The arm must show in + 2 with no outcome, and from + 3 on
+       the arm must be used up and ``SYNC_LOADED`` or ``SYNC_MISSED`` set. A
+       snapshot of ``now`` after each edge shows whether it loaded.
+     - time base and sync, ``STATUS``
    * - ``top_registers_netlist``
      - Icarus 1, run by ``make ci`` beside ``make test``
      - the register case on the netlist that Icarus reads

@@ -35,7 +35,8 @@ TOP_DIRECTED := \
 	disabled_channel:1,2:team,verilator:200000 \
 	switch_off_sweep:1,2:team,verilator:20000 \
 	short_reset:1,2,3,4,5,6:team,verilator:30000 \
-	sync_back:1,2:team,verilator:40000
+	sync_back:1,2:team,verilator:40000 \
+	sync_status:1,2:team,verilator:20000
 
 # Measurement cases in make measure, on the team simulator. The stall case of
 # make test is measured as well.

@@ -1395,6 +1395,57 @@ def case_sync_back(seed):
     return case
 
 
+def case_sync_status(seed):
+    length = 6000
+    case = Case("sync_status", length, seed)
+    cmds = case.cmds
+    case.start((0,), run=False)
+    bank = spec.STATUS_ACTIVE_BANK | spec.STATUS_BANK_VALID
+    outcomes = spec.STATUS_SYNC_LOADED | spec.STATUS_SYNC_MISSED
+    begin = 800
+    load = (0, 0)
+
+    # Reads that return STATUS as it stood in clock t0 + 2, t0 + 3 and t0 + 4, first for a load
+    # with RUN at 0 and then for a miss with RUN at 1. A read whose setup is in clock r returns
+    # the value of r + 2, and SYNC n puts t0 n clocks after its own clock.
+    for outcome in ("loaded", "missed"):
+        if outcome == "missed":
+            cmds.at(begin).write(spec.REG_CONTROL, 1)
+            begin += 200
+        for offset in (2, 3, 4):
+            value = 0x1000 * (offset + 1) + (0 if outcome == "loaded" else 0x100)
+            cmds.at(begin).write(spec.REG_STATUS, outcomes)
+            cmds.write(spec.REG_SYNC_VALUE_LO, value)
+            cmds.write(spec.REG_SYNC_VALUE_HI, 0)
+            cmds.write(spec.REG_COMMAND, spec.COMMAND_SYNC_ARM)
+            if offset == 2:
+                edge = cmds.clock + 1
+                cmds.sync(1)
+            else:
+                edge = cmds.clock
+                cmds.sync(0)
+            cmds.at(edge + offset - 2)
+            word = bank | (spec.STATUS_IDLE if outcome == "loaded" else 0)
+            if offset == 2:
+                word |= spec.STATUS_SYNC_ARMED
+            else:
+                word |= spec.STATUS_SYNC_LOADED if outcome == "loaded" else spec.STATUS_SYNC_MISSED
+            log(f"sync_status: {outcome}, edge t0 {edge}, STATUS of clock t0 + {offset} read from clock "
+                f"{cmds.clock}, expected 0x{word:02x}")
+            cmds.read(spec.REG_STATUS, word)
+
+            # A snapshot shows whether now was loaded
+            if outcome == "loaded":
+                load = (edge, value)
+            snapshot = cmds.at(edge + 100).clock
+            cmds.write(spec.REG_COMMAND, spec.COMMAND_SNAPSHOT)
+            cmds.read(spec.REG_SNAP_NOW_LO, load[1] + snapshot + 3 - load[0])
+            cmds.read(spec.REG_SNAP_NOW_HI, 0)
+            begin = cmds.clock + 100
+    case.finish((0,), begin)
+    return case
+
+
 CASES = {
     "basic": case_basic, "rate": case_rate, "stall": case_stall,
     "pileup_pairs": case_pileup_pairs, "pileup_single": case_pileup_single,
@@ -1411,7 +1462,7 @@ CASES = {
     "snapshot_clear": case_snapshot_clear, "short_gate_marks": case_short_gate_marks,
     "registers": case_registers, "disabled_channel": case_disabled_channel,
     "switch_off_sweep": case_switch_off_sweep, "short_reset": case_short_reset,
-    "sync_back": case_sync_back,
+    "sync_back": case_sync_back, "sync_status": case_sync_status,
 }
 MEASUREMENT_CASES = ("pileup_pairs", "pileup_single", "timing", "class_agreement")
 
