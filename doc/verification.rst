@@ -196,6 +196,12 @@ under way, so a case can reset the block in a chosen phase of an APB access.
      - stop issuing, then run until the output has been idle for 2,000
        clocks
      -
+   * - ``POWERUP <low> [<high>]``
+     - sets the length of the power-up reset to *low* clocks, or to *low* +
+       (seed - 1) mod (*high* - *low* + 1) clocks, so that seeds 1, 2 and on
+       give *low*, *low* + 1 and on. It must be the first command, in clock
+       0, and it overrides ``+reset_clocks``.
+     -
 
 Plusargs
 ~~~~~~~~
@@ -225,7 +231,8 @@ Plusargs
        starts, while ``READY`` is between 1 and 99
    * - ``+reset_clocks=<n>``
      - 16
-     - length of the reset before clock 0
+     - length of the reset before clock 0, unless ``cmds.txt`` begins with
+       ``POWERUP``
    * - ``+progress=<n>``
      - 10,000
      - clocks between progress lines, 0 for none
@@ -276,7 +283,8 @@ printed as a line starting with ``ERROR``, and the run ends with ``PASS`` or
      - sink, monitor
    * - records
      - the 64-bit time stamp (``TIMESTAMP_EXT`` and ``TIMESTAMP``) never
-       decreases from one record to the next, except across a ``RESET``
+       decreases from one record to the next, except across a ``RESET`` or
+       a ``sync_in`` edge, which may load a lower ``now``
      - sink
    * - whole run
      - the cycle limit is not reached
@@ -462,6 +470,30 @@ the reset. The long runs that measure the figures of merit are kept in
        decisions, and the builder checks on the lanes that only the pulse
        rounds arm, exactly on the last sample with ``RUN`` at 1
      - time base and sync, the five clocks in flight after ``RUN`` falls
+   * - ``top_short_reset``
+     - team 1 to 6; Verilator 1 to 6
+     - a power-up reset of 1 to 6 clocks from the random start (``POWERUP
+       1 6``, one length per seed), reads of the reset values from clock 0
+       on, then isolated pulses on four channels. Every bound checker must
+       stay silent from clock 0 on.
+     - reset with no minimum length, clock 0
+   * - ``top_sync_back``
+     - team 1, 2; Verilator 1, 2
+     - two sync loads that set ``now`` back, each made with ``RUN`` at 0 and
+       the block drained. A pulse on channel 0, a load of 100 and a second
+       pulse on channel 0 50 clocks after ``RUN`` is set again. Then pulses
+       on channels 0 to 7, a load of 0 and pulses on channels 8 to 15 only.
+       The records after each load must follow the new time base and leave
+       in its order, with the merger's checker silent.
+     - time base and sync, time order within a run
+   * - ``top_sync_status``
+     - team 1, 2; Verilator 1, 2
+     - ``STATUS`` read as it stood in clock *t*\ :sub:`0` + 2, + 3 and + 4
+       of a sync edge, for a load with ``RUN`` at 0 and for a miss with
+       ``RUN`` at 1. The arm must show in + 2 with no outcome, and from + 3 on
+       the arm must be used up and ``SYNC_LOADED`` or ``SYNC_MISSED`` set. A
+       snapshot of ``now`` after each edge shows whether it loaded.
+     - time base and sync, ``STATUS``
    * - ``top_registers_netlist``
      - Icarus 1, run by ``make ci`` beside ``make test``
      - the register case on the netlist that Icarus reads

@@ -1331,6 +1331,121 @@ def case_switch_off_sweep(seed):
     case.meta["enable_changes"] = masks
     return case
 
+def case_short_reset(seed):
+    length = 12000
+    case = Case("short_reset", length, seed)
+    channels = (0, 1, 2, 3)
+    rng = np.random.default_rng(seed)
+    cmds = case.cmds
+
+    # Power-up reset of 1 to 6 clocks, one length per simulator seed
+    cmds.power_up(1, 6)
+
+    # Access in clock 0, then reset values
+    cmds.read(spec.REG_ID, spec.ID_VALUE)
+    cmds.read(spec.REG_CONTROL, 0)
+    cmds.read(spec.REG_ENABLE, 0)
+    cmds.read(spec.REG_APPLY, 0)
+    cmds.read(spec.REG_STATUS, spec.STATUS_IDLE)
+    cmds.read(spec.REG_BIN_BASE, spec.BIN_BASE_RESET)
+    for ch in channels:
+        cmds.read(spec.channel_address(ch, spec.CH_CHANNEL_STATUS), spec.CHANNEL_STATUS_IDLE)
+
+    # Pulses on four channels, checked against the model
+    case.start(channels)
+    isolated_train(case, channels, 2000, 9000, 1000, (200, 8000), rng)
+    case.finish(channels, length - 1500)
+    return case
+
+
+def case_sync_back(seed):
+    length = 24000
+    case = Case("sync_back", length, seed)
+    rng = np.random.default_rng(seed)
+    cmds = case.cmds
+    low_half = range(8)
+    high_half = range(8, spec.NUM_CHANNELS)
+    status_mask = spec.STATUS_SYNC_ARMED | spec.STATUS_SYNC_MISSED | spec.STATUS_SYNC_LOADED
+    case.start(range(spec.NUM_CHANNELS))
+
+    def load(at, value):
+        cmds.at(at).write(spec.REG_CONTROL, 0)
+        cmds.wait(200)
+        cmds.write(spec.REG_SYNC_VALUE_LO, value)
+        cmds.write(spec.REG_SYNC_VALUE_HI, 0)
+        cmds.write(spec.REG_COMMAND, spec.COMMAND_SYNC_ARM)
+        edge = cmds.clock
+        cmds.sync()
+        cmds.read(spec.REG_STATUS, spec.STATUS_SYNC_LOADED, status_mask)
+        cmds.write(spec.REG_STATUS, spec.STATUS_SYNC_LOADED)
+        cmds.write(spec.REG_CONTROL, 1)
+        log(f"sync_back: load of {value} at edge {edge}, RUN set again in clock {cmds.clock}")
+        return edge, cmds.clock
+
+    # One pulse on channel 0, a load that sets now back to 100, and a second pulse 50 clocks after RUN
+    case.stim.pulse(0, 2600.3, 3000, gen.GAMMA)
+    _edge, running = load(3400, 100)
+    case.stim.pulse(0, running + 50.3, 3000, gen.NEUTRON)
+
+    # Records on channels 0 to 7, a load of 0, then records on channels 8 to 15 only
+    isolated_train(case, low_half, running + 800, 12000, 1200, (500, 6000), rng)
+    _edge, running = load(13000, 0)
+    isolated_train(case, high_half, running + 50, 20000, 1200, (500, 6000), rng)
+    case.finish(range(spec.NUM_CHANNELS), length - 1500)
+    return case
+
+
+def case_sync_status(seed):
+    length = 6000
+    case = Case("sync_status", length, seed)
+    cmds = case.cmds
+    case.start((0,), run=False)
+    bank = spec.STATUS_ACTIVE_BANK | spec.STATUS_BANK_VALID
+    outcomes = spec.STATUS_SYNC_LOADED | spec.STATUS_SYNC_MISSED
+    begin = 800
+    load = (0, 0)
+
+    # Reads that return STATUS as it stood in clock t0 + 2, t0 + 3 and t0 + 4, first for a load
+    # with RUN at 0 and then for a miss with RUN at 1. A read whose setup is in clock r returns
+    # the value of r + 2, and SYNC n puts t0 n clocks after its own clock.
+    for outcome in ("loaded", "missed"):
+        if outcome == "missed":
+            cmds.at(begin).write(spec.REG_CONTROL, 1)
+            begin += 200
+        for offset in (2, 3, 4):
+            value = 0x1000 * (offset + 1) + (0 if outcome == "loaded" else 0x100)
+            cmds.at(begin).write(spec.REG_STATUS, outcomes)
+            cmds.write(spec.REG_SYNC_VALUE_LO, value)
+            cmds.write(spec.REG_SYNC_VALUE_HI, 0)
+            cmds.write(spec.REG_COMMAND, spec.COMMAND_SYNC_ARM)
+            if offset == 2:
+                edge = cmds.clock + 1
+                cmds.sync(1)
+            else:
+                edge = cmds.clock
+                cmds.sync(0)
+            cmds.at(edge + offset - 2)
+            word = bank | (spec.STATUS_IDLE if outcome == "loaded" else 0)
+            if offset == 2:
+                word |= spec.STATUS_SYNC_ARMED
+            else:
+                word |= spec.STATUS_SYNC_LOADED if outcome == "loaded" else spec.STATUS_SYNC_MISSED
+            log(f"sync_status: {outcome}, edge t0 {edge}, STATUS of clock t0 + {offset} read from clock "
+                f"{cmds.clock}, expected 0x{word:02x}")
+            cmds.read(spec.REG_STATUS, word)
+
+            # A snapshot shows whether now was loaded
+            if outcome == "loaded":
+                load = (edge, value)
+            snapshot = cmds.at(edge + 100).clock
+            cmds.write(spec.REG_COMMAND, spec.COMMAND_SNAPSHOT)
+            cmds.read(spec.REG_SNAP_NOW_LO, load[1] + snapshot + 3 - load[0])
+            cmds.read(spec.REG_SNAP_NOW_HI, 0)
+            begin = cmds.clock + 100
+    case.finish((0,), begin)
+    return case
+
+
 CASES = {
     "basic": case_basic, "rate": case_rate, "stall": case_stall,
     "pileup_pairs": case_pileup_pairs, "pileup_single": case_pileup_single,
@@ -1346,7 +1461,8 @@ CASES = {
     "slow_tail_rate": case_slow_tail_rate, "dc_step": case_dc_step, "apply_busy": case_apply_busy,
     "snapshot_clear": case_snapshot_clear, "short_gate_marks": case_short_gate_marks,
     "registers": case_registers, "disabled_channel": case_disabled_channel,
-    "switch_off_sweep": case_switch_off_sweep,
+    "switch_off_sweep": case_switch_off_sweep, "short_reset": case_short_reset,
+    "sync_back": case_sync_back, "sync_status": case_sync_status,
 }
 MEASUREMENT_CASES = ("pileup_pairs", "pileup_single", "timing", "class_agreement")
 
