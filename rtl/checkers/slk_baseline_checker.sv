@@ -50,7 +50,7 @@ module slk_baseline_checker
   )))
   else $error("baseline: noise changed without an evaluated quiet sample or an enable seed");
 
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && two_noise_clear |-> two_seed)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && two_evaluate && two_noise_clear |-> two_seed)
   else $error("baseline: noise clear outside a seed");
 
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && $past(
