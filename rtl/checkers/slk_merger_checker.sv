@@ -120,6 +120,13 @@ module slk_merger_checker
   logic                     drop_expected_q;
   logic  [   CHANNEL_W-1:0] drop_expected_channel_q;
 
+  // Find a sync load, the only clock in which now does not count by one
+  logic time_loaded;
+
+  always_comb begin
+    time_loaded = reset_age_q != '0 && now != past[1] + 1'b1;
+  end
+
   always_comb begin
     held = TALLY_W'(out_count) + TALLY_W'(out_read);
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
@@ -141,6 +148,14 @@ module slk_merger_checker
       if (reset_age_q != 2'd3) begin
         reset_age_q <= reset_age_q + 2'd1;
       end
+
+      // Forget the order history of the old time base
+      if (time_loaded) begin
+        arrived_q <= '0;
+        sent_any_q <= '0;
+        last_valid_q <= 1'b0;
+      end
+
       if (record_valid) begin
         arrived_q[arrival_channel[CHANNEL_INDEX_W-1:0]] <= 1'b1;
         arrival_ts_q[arrival_channel[CHANNEL_INDEX_W-1:0]] <= arrival_ts;
