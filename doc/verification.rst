@@ -196,6 +196,12 @@ under way, so a case can reset the block in a chosen phase of an APB access.
      - stop issuing, then run until the output has been idle for 2,000
        clocks
      -
+   * - ``POWERUP <low> [<high>]``
+     - sets the length of the power-up reset to *low* clocks, or to *low* +
+       (seed - 1) mod (*high* - *low* + 1) clocks, so that seeds 1, 2 and on
+       give *low*, *low* + 1 and on. It must be the first command, in clock
+       0, and it overrides ``+reset_clocks``.
+     -
 
 Plusargs
 ~~~~~~~~
@@ -225,7 +231,8 @@ Plusargs
        starts, while ``READY`` is between 1 and 99
    * - ``+reset_clocks=<n>``
      - 16
-     - length of the reset before clock 0
+     - length of the reset before clock 0, unless ``cmds.txt`` begins with
+       ``POWERUP``
    * - ``+progress=<n>``
      - 10,000
      - clocks between progress lines, 0 for none

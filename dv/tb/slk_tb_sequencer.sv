@@ -41,12 +41,14 @@ module slk_tb_sequencer #(
   localparam int OP_END = 8;
   localparam int OP_SYNC_AFTER = 9;
   localparam int OP_ABORT = 10;
+  localparam int OP_POWERUP = 11;
 
   localparam int MAX_TOKENS = MAX_ARGS + 2;
   localparam int unsigned ACCESS_CLOCKS = 4;
 
   string       case_dir;
   int unsigned reset_clocks;
+  int unsigned seed;
 
   longint      command_clock [MAX_COMMANDS];
   int          command_op    [MAX_COMMANDS];
@@ -111,6 +113,7 @@ module slk_tb_sequencer #(
     if (same_word(text, "RESET")) return OP_RESET;
     if (same_word(text, "END")) return OP_END;
     if (same_word(text, "ABORT")) return OP_ABORT;
+    if (same_word(text, "POWERUP")) return OP_POWERUP;
     return -1;
   endfunction
 
@@ -125,6 +128,7 @@ module slk_tb_sequencer #(
       OP_READY: return "READY";
       OP_RESET: return "RESET";
       OP_ABORT: return "ABORT";
+      OP_POWERUP: return "POWERUP";
       default: return "END";
     endcase
   endfunction
@@ -134,7 +138,7 @@ module slk_tb_sequencer #(
     case (op)
       OP_W, OP_WE: return 2;
       OP_R: return 3;
-      OP_RE, OP_RL, OP_READY, OP_RESET, OP_ABORT: return 1;
+      OP_RE, OP_RL, OP_READY, OP_RESET, OP_ABORT, OP_POWERUP: return 1;
       default: return 0;
     endcase
   endfunction
@@ -142,6 +146,7 @@ module slk_tb_sequencer #(
   function automatic int args_high(input int op);
     case (op)
       OP_W, OP_WE, OP_R: return 3;
+      OP_POWERUP: return 2;
       OP_RE, OP_RL, OP_READY, OP_RESET, OP_ABORT, OP_SYNC: return 1;
       default: return 0;
     endcase
@@ -238,6 +243,17 @@ module slk_tb_sequencer #(
         if (number < 0) parse_error(path, line_number, {"bad number ", tokens[index]});
         command_arg[command_count][index-2] = number;
       end
+
+      // POWERUP sets the length of the first reset and takes no slot
+      if (op == OP_POWERUP) begin
+        if (command_count != 0 || command_clock[command_count] != 0) begin
+          parse_error(path, line_number, "POWERUP must be the first command, in clock 0");
+        end else begin
+          power_up(path, line_number, command_arg[command_count][0],
+                   token_count == 4 ? command_arg[command_count][1] : command_arg[command_count][0]);
+        end
+        continue;
+      end
       if (op == OP_END) seen_end = 1;
       command_count++;
     end
@@ -247,6 +263,19 @@ module slk_tb_sequencer #(
       error_count++;
     end
     $display("[tb] %0d commands read from %s", command_count, path);
+  endtask
+
+  // Power-up reset of low to high clocks, the length chosen by the seed so that
+  // seeds 1, 2 and on give low, low + 1 and on
+  task automatic power_up(input string path, input int line_number, input longint low,
+                          input longint high);
+    if (low < 1 || high < low) begin
+      parse_error(path, line_number, "POWERUP needs 1 <= low <= high");
+      return;
+    end
+    reset_clocks = 32'(low + (longint'(seed) - 1) % (high - low + 1));
+    $display("[tb] power-up reset of %0d clocks (POWERUP %0d %0d, seed %0d)", reset_clocks, low,
+             high, seed);
   endtask
 
   task automatic issue_apb(input int op, input logic [15:0] address, input logic [31:0] value,
@@ -381,8 +410,9 @@ module slk_tb_sequencer #(
 
     if (!$value$plusargs("case=%s", case_dir)) case_dir = ".";
     if (!$value$plusargs("reset_clocks=%d", reset_clocks)) reset_clocks = 16;
-    reset_left = reset_clocks < 1 ? 1 : int'(reset_clocks);
+    if (!$value$plusargs("seed=%d", seed) || seed == 0) seed = 1;
     load_commands({case_dir, "/", COMMAND_FILE});
+    reset_left = reset_clocks < 1 ? 1 : int'(reset_clocks);
     if (error_count != 0) ended = 1'b1;
   end
 

@@ -44,6 +44,10 @@ class Schedule:
         clock = 0
         for wanted, op, args, line in commands:
             start = max(wanted, clock)
+
+            # The power-up reset comes before clock 0 and leaves the schedule as it is
+            if op == "POWERUP":
+                continue
             if op == "RESET":
                 self.segments[-1].append((start, op, args, line))
                 self.reset_lengths.append(args[0] if args else 1)

@@ -107,6 +107,12 @@ class CommandWriter:
         self.lines.append(f"{self.clock} RESET {clocks}")
         self.clock = 0
 
+    def power_up(self, low, high=None):
+        """Power-up reset of low clocks, or of low to high clocks chosen by the seed."""
+        if self.lines:
+            raise ValueError("POWERUP must be the first command")
+        self.lines.append(f"0 POWERUP {low}" + (f" {high}" if high is not None else ""))
+
     def end(self):
         self._emit("END", 0)
 
