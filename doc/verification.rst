@@ -469,6 +469,13 @@ the reset. The long runs that measure the figures of merit are kept in
        decisions, and the builder checks on the lanes that only the pulse
        rounds arm, exactly on the last sample with ``RUN`` at 1
      - time base and sync, the five clocks in flight after ``RUN`` falls
+   * - ``top_short_reset``
+     - team 1 to 6; Verilator 1 to 6
+     - a power-up reset of 1 to 6 clocks from the random start (``POWERUP
+       1 6``, one length per seed), reads of the reset values from clock 0
+       on, then isolated pulses on four channels. Every bound checker must
+       stay silent from clock 0 on.
+     - reset with no minimum length, clock 0
    * - ``top_registers_netlist``
      - Icarus 1, run by ``make ci`` beside ``make test``
      - the register case on the netlist that Icarus reads

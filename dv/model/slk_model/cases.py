@@ -1331,6 +1331,33 @@ def case_switch_off_sweep(seed):
     case.meta["enable_changes"] = masks
     return case
 
+def case_short_reset(seed):
+    length = 12000
+    case = Case("short_reset", length, seed)
+    channels = (0, 1, 2, 3)
+    rng = np.random.default_rng(seed)
+    cmds = case.cmds
+
+    # Power-up reset of 1 to 6 clocks, one length per simulator seed
+    cmds.power_up(1, 6)
+
+    # Access in clock 0, then reset values
+    cmds.read(spec.REG_ID, spec.ID_VALUE)
+    cmds.read(spec.REG_CONTROL, 0)
+    cmds.read(spec.REG_ENABLE, 0)
+    cmds.read(spec.REG_APPLY, 0)
+    cmds.read(spec.REG_STATUS, spec.STATUS_IDLE)
+    cmds.read(spec.REG_BIN_BASE, spec.BIN_BASE_RESET)
+    for ch in channels:
+        cmds.read(spec.channel_address(ch, spec.CH_CHANNEL_STATUS), spec.CHANNEL_STATUS_IDLE)
+
+    # Pulses on four channels, checked against the model
+    case.start(channels)
+    isolated_train(case, channels, 2000, 9000, 1000, (200, 8000), rng)
+    case.finish(channels, length - 1500)
+    return case
+
+
 CASES = {
     "basic": case_basic, "rate": case_rate, "stall": case_stall,
     "pileup_pairs": case_pileup_pairs, "pileup_single": case_pileup_single,
@@ -1346,7 +1373,7 @@ CASES = {
     "slow_tail_rate": case_slow_tail_rate, "dc_step": case_dc_step, "apply_busy": case_apply_busy,
     "snapshot_clear": case_snapshot_clear, "short_gate_marks": case_short_gate_marks,
     "registers": case_registers, "disabled_channel": case_disabled_channel,
-    "switch_off_sweep": case_switch_off_sweep,
+    "switch_off_sweep": case_switch_off_sweep, "short_reset": case_short_reset,
 }
 MEASUREMENT_CASES = ("pileup_pairs", "pileup_single", "timing", "class_agreement")
 
