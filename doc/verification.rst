@@ -283,7 +283,8 @@ printed as a line starting with ``ERROR``, and the run ends with ``PASS`` or
      - sink, monitor
    * - records
      - the 64-bit time stamp (``TIMESTAMP_EXT`` and ``TIMESTAMP``) never
-       decreases from one record to the next, except across a ``RESET``
+       decreases from one record to the next, except across a ``RESET`` or
+       a ``sync_in`` edge, which may load a lower ``now``
      - sink
    * - whole run
      - the cycle limit is not reached

@@ -243,6 +243,7 @@ module slk_tb_system;
       .tready(m_axis_tready),
       .tdata(m_axis_tdata),
       .tlast(m_axis_tlast),
+      .sync_in(sync_in),
       .record_count(record_count),
       .error_count(sink_errors)
   );

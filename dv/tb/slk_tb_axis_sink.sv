@@ -9,6 +9,7 @@ module slk_tb_axis_sink (
     output logic         tready,
     input  logic [127:0] tdata,
     input  logic         tlast,
+    input  logic         sync_in,
     output int           record_count,
     output int           error_count
 );
@@ -33,6 +34,7 @@ module slk_tb_axis_sink (
   logic                previous_stalled;
   logic        [127:0] previous_tdata;
   logic                previous_tlast;
+  logic                previous_sync;
 
   task automatic fail(input string text);
     error_count++;
@@ -61,6 +63,7 @@ module slk_tb_axis_sink (
     previous_stalled = 1'b0;
     previous_tdata = '0;
     previous_tlast = 1'b0;
+    previous_sync = 1'b0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     seed = seed ^ 32'h5A17_0C3D;
     draw = 7'($unsigned($random(seed)) % 100);
@@ -90,6 +93,7 @@ module slk_tb_axis_sink (
     previous_stalled <= rst_n && tvalid === 1'b1 && !tready;
     previous_tdata   <= tdata;
     previous_tlast   <= tlast;
+    previous_sync    <= sync_in;
 
     if (!rst_n) begin
       if (tvalid !== 1'b0) fail("tvalid while rst_n is low");
@@ -132,6 +136,10 @@ module slk_tb_axis_sink (
           if (log_file != 0) $fdisplay(log_file, "%0d %032h %032h", clock_index, first_beat, tdata);
         end
       end
+
+      // Restart the order check at a sync edge, which may load a lower time base. The model
+      // check still orders every record by the time base it belongs to.
+      if (sync_in === 1'b1 && previous_sync !== 1'b1) have_stamp <= 1'b0;
     end
   end
 
