@@ -477,6 +477,15 @@ the reset. The long runs that measure the figures of merit are kept in
        on, then isolated pulses on four channels. Every bound checker must
        stay silent from clock 0 on.
      - reset with no minimum length, clock 0
+   * - ``top_sync_back``
+     - team 1, 2; Verilator 1, 2
+     - two sync loads that set ``now`` back, each made with ``RUN`` at 0 and
+       the block drained. A pulse on channel 0, a load of 100 and a second
+       pulse on channel 0 50 clocks after ``RUN`` is set again. Then pulses
+       on channels 0 to 7, a load of 0 and pulses on channels 8 to 15 only.
+       The records after each load must follow the new time base and leave
+       in its order, with the merger's checker silent.
+     - time base and sync, time order within a run
    * - ``top_registers_netlist``
      - Icarus 1, run by ``make ci`` beside ``make test``
      - the register case on the netlist that Icarus reads

@@ -34,7 +34,8 @@ TOP_DIRECTED := \
 	short_gate_marks:1:team:40000 \
 	disabled_channel:1,2:team,verilator:200000 \
 	switch_off_sweep:1,2:team,verilator:20000 \
-	short_reset:1,2,3,4,5,6:team,verilator:30000
+	short_reset:1,2,3,4,5,6:team,verilator:30000 \
+	sync_back:1,2:team,verilator:40000
 
 # Measurement cases in make measure, on the team simulator. The stall case of
 # make test is measured as well.

@@ -1358,6 +1358,43 @@ def case_short_reset(seed):
     return case
 
 
+def case_sync_back(seed):
+    length = 24000
+    case = Case("sync_back", length, seed)
+    rng = np.random.default_rng(seed)
+    cmds = case.cmds
+    low_half = range(8)
+    high_half = range(8, spec.NUM_CHANNELS)
+    status_mask = spec.STATUS_SYNC_ARMED | spec.STATUS_SYNC_MISSED | spec.STATUS_SYNC_LOADED
+    case.start(range(spec.NUM_CHANNELS))
+
+    def load(at, value):
+        cmds.at(at).write(spec.REG_CONTROL, 0)
+        cmds.wait(200)
+        cmds.write(spec.REG_SYNC_VALUE_LO, value)
+        cmds.write(spec.REG_SYNC_VALUE_HI, 0)
+        cmds.write(spec.REG_COMMAND, spec.COMMAND_SYNC_ARM)
+        edge = cmds.clock
+        cmds.sync()
+        cmds.read(spec.REG_STATUS, spec.STATUS_SYNC_LOADED, status_mask)
+        cmds.write(spec.REG_STATUS, spec.STATUS_SYNC_LOADED)
+        cmds.write(spec.REG_CONTROL, 1)
+        log(f"sync_back: load of {value} at edge {edge}, RUN set again in clock {cmds.clock}")
+        return edge, cmds.clock
+
+    # One pulse on channel 0, a load that sets now back to 100, and a second pulse 50 clocks after RUN
+    case.stim.pulse(0, 2600.3, 3000, gen.GAMMA)
+    _edge, running = load(3400, 100)
+    case.stim.pulse(0, running + 50.3, 3000, gen.NEUTRON)
+
+    # Records on channels 0 to 7, a load of 0, then records on channels 8 to 15 only
+    isolated_train(case, low_half, running + 800, 12000, 1200, (500, 6000), rng)
+    _edge, running = load(13000, 0)
+    isolated_train(case, high_half, running + 50, 20000, 1200, (500, 6000), rng)
+    case.finish(range(spec.NUM_CHANNELS), length - 1500)
+    return case
+
+
 CASES = {
     "basic": case_basic, "rate": case_rate, "stall": case_stall,
     "pileup_pairs": case_pileup_pairs, "pileup_single": case_pileup_single,
@@ -1374,6 +1411,7 @@ CASES = {
     "snapshot_clear": case_snapshot_clear, "short_gate_marks": case_short_gate_marks,
     "registers": case_registers, "disabled_channel": case_disabled_channel,
     "switch_off_sweep": case_switch_off_sweep, "short_reset": case_short_reset,
+    "sync_back": case_sync_back,
 }
 MEASUREMENT_CASES = ("pileup_pairs", "pileup_single", "timing", "class_agreement")
 
