@@ -23,6 +23,8 @@ module slk_integrator_checker
     input logic                            read_bank,
     input logic                            engine_start,
     input logic                            engine_done,
+    input logic                            engine_busy,
+    input logic                            engine_take,
     input slk_tick_t                       candidate_distance
 );
 
@@ -119,6 +121,11 @@ module slk_integrator_checker
       rst_n && engine_done |-> read_count_q == READ_COUNT_W'(READS))
   else $error("slk_integrator: %0d delay-line reads for one event", read_count_q);
 
+  // Engine handshake
+  // A waiting event starts in the clock after a take, so the engine must be idle by then.
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && engine_take |=> !engine_busy)
+  else $error("slk_integrator: gate-sum engine still busy in the clock after a take");
+
   // Saturated sums sit at a limit
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && events_valid && events_payload.flags[FLAG_SAT_SHORT]
@@ -163,5 +170,7 @@ bind slk_integrator slk_integrator_checker #(
     .read_bank(read_bank),
     .engine_start(engine_start),
     .engine_done(engine_done),
+    .engine_busy(engine_busy),
+    .engine_take(engine_take),
     .candidate_distance(candidate_distance_q)
 );
