@@ -628,7 +628,8 @@ f239 for the analyzer's checkers and the monitors of its testbench, f240 to
 f357 for the gain engine's, f358 to f362 are second rows for assertions of
 the discriminator and the analyzer whose first row cannot break them, and
 f363 to f369 are for unknown-value assertions of the analyzer, its monitors
-and the threshold table's host port that had no row before. ``make
+and the threshold table's host port that had no row before. Row f532 is a
+later row for the discriminator's integrator checker. ``make
 checker-firing`` applies every row to its own copy of the tree and runs the
 row's test on Verilator and on the team simulator. A run counts as fired only
 when it fails and its log holds that assertion's message, and the target fails
@@ -703,8 +704,8 @@ address register. The row of that check (f369) therefore puts the fault into
 the processor's testbench, which drives the host port in the unit test, and
 sends an unknown address with each host access.
 
-The discriminator's checkers have 125 assertions. 118 were shown to fire on
-Verilator and 122 on the team simulator.
+The discriminator's checkers have 126 assertions. 119 were shown to fire on
+Verilator and 123 on the team simulator.
 
 .. list-table::
    :header-rows: 1
@@ -736,9 +737,9 @@ Verilator and 122 on the team simulator.
      - 17
      - ``processor``
    * - ``slk_integrator_checker``
-     - 14
-     - 14
-     - 14
+     - 15
+     - 15
+     - 15
      - ``top_basic``, ``top_loss_burst``, ``top_same_clock``
    * - ``slk_merger_checker``
      - 24
@@ -776,9 +777,9 @@ Verilator and 122 on the team simulator.
      - 16
      - ``trigger``, ``top_switch_off_sweep``
    * - all
-     - 125
-     - 118
-     - 122
+     - 126
+     - 119
+     - 123
      -
 
 The assertions below of the discriminator were not shown to fire on one
@@ -976,7 +977,9 @@ engine's rows (f240 to f357) were not run in this pass. The gain engine's
 rows were last run after the reset gating and the error limit. The
 analyzer's rows were last run before the ``ENABLE`` gating above, and all
 but f216 and the four-state rows f363 to f368 also before the reset gating,
-so their results are those of the older checkers.
+so their results are those of the older checkers. Row f532 was run later
+on its own and fires on both simulators in ``top_basic``, which took 7
+minutes with the two unmutated runs.
 
 The committed RTL has changed under eight rows of the discriminator since
 they were written, and the table records ``line gone`` for them on both
@@ -1075,10 +1078,10 @@ f358 fires on both.
      - 17
      - 0
    * - ``slk_integrator_checker``
+     - 15
+     - 15
      - 14
      - 14
-     - 13
-     - 13
      - 1
    * - ``slk_merger_checker``
      - 21
@@ -1123,15 +1126,15 @@ f358 fires on both.
      - 15
      - 1
    * - all
-     - 122
      - 123
-     - 108
-     - 112
+     - 124
+     - 109
+     - 113
      - 8
 
-The fired columns count assertions. Of the 122 assertions of the
-discriminator that have a row, 108 were shown to fire on Verilator and 112 on
-the team simulator with the current checkers, where 118 and 122 had fired
+The fired columns count assertions. Of the 123 assertions of the
+discriminator that have a row, 109 were shown to fire on Verilator and 113 on
+the team simulator with the current checkers, where 119 and 123 had fired
 before. The ten that no longer fire are the eight rows without a line and
 f007 and f016.
 
@@ -1148,10 +1151,10 @@ table. Row counts, by the table as it stands:
      - Fired on the team simulator
      - Run on the current checkers
    * - discriminator
-     - 123
-     - 108
-     - 112
-     - all 123
+     - 124
+     - 109
+     - 113
+     - all 124
    * - analyzer
      - 128
      - 118
@@ -1374,14 +1377,16 @@ discriminator has no rows m010 and m023. The line of m010 was removed from the
 baseline unit, and the line of m023 is the reset test of the pile-up unit that
 m031 faults.
 
-Of the discriminator's 32 rows, 29 are killed and m004 and m034 are waived as
+Of the discriminator's 32 rows, 30 are killed and m004 and m034 are waived as
 equivalent in ``dv/mutants/waivers.tsv``, which uses both of the block's
-waivers. Row m020 (``step_q <= '1`` after a take in the gate-sum engine)
-survives. It holds the engine busy for one more clock after each event, which
-delays the next close by a clock and changes no record field. It also
-survived ``top_loss_burst``, ``top_stall`` and ``top_pileup_shapes``, and no
-check of the testbench or the bound checkers looks at the clock in which a
-waiting event closes.
+waivers. Row m020 (``step_q <= '1`` after a take in the gate-sum engine) holds
+the engine busy for one more clock after each event, which delays a waiting
+event's close by a clock and changes no record field. It passes
+``top_reset_mid_traffic``, ``top_loss_burst``, ``top_stall`` and
+``top_pileup_shapes`` at the ports, and is killed in ``top_reset_mid_traffic``
+by the integrator checker, which requires the engine to be idle in the clock
+after each take (``slk_integrator: gate-sum engine still busy in the clock
+after a take``).
 
 Multiplicity analyzer
 ---------------------
@@ -4435,13 +4440,8 @@ The README lists each known issue in one line. This section gives the detail.
   m039 is killed only by the counter bank's unit test, because the register
   block never selects a counter index past the last one.
 
-* Mutant m020 survives, so ``make mutants`` fails. Its fault holds the gate-sum
-  engine busy for one clock more after each event, and no check looks at the
-  clock in which a waiting event closes. The discriminator has no waiver left
-  for it.
-
 * ``make checker-firing`` fails (it stays outside ``make ci``). Every row of
-  the discriminator was run again on the current checkers: 108 of its 122
+  the discriminator was run again on the current checkers: 109 of its 123
   assertions with a row fired on Verilator and 112 on the team simulator. Eight
   rows (f002, f003, f004, f006, f011, f012, f044, f108) report ``line gone``
   because the RTL changed under them, f007 now fails without its message on

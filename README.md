@@ -290,10 +290,10 @@ Verification figures:
 | Line and branch coverage of the analyzer's RTL | 99.7 % lines, 99.6 % branches | `make coverage T='analyzer_%'` |
 | Line and branch coverage of the filter's RTL | 97.1 % lines (442 of 455), 95.8 % branches (158 of 165), every cover point of its chapter hit | `make coverage T='filter_%'` |
 | Line and branch coverage of the gain engine's RTL | 100 % lines (684), 100 % branches (230, one excluded), every cover point of its chapter hit | `make coverage` |
-| Mutants | 92 rows: 87 killed, 4 waived as equivalent with written reasons (m004, m034 in the discriminator, m060 in the analyzer, m071 in the gain engine), m020 in the discriminator survives | `make mutants` |
+| Mutants | 92 rows: 88 killed, 4 waived as equivalent with written reasons (m004, m034 in the discriminator, m060 in the analyzer, m071 in the gain engine) | `make mutants` |
 | Analyzer proofs at a small size | 4 properties proved by induction, 10 covers reached | `make formal` |
 | Gain engine proofs at 4 channels | 5 properties proved by k-induction of depth 16, 1 cover reached; each of 8 deliberate faults gives a counterexample | `make formal`, `make formal-gain-planted` |
-| Checker assertions of the discriminator shown to fire by a deliberate fault, every row run on the current checkers | 108 of 122 on Verilator, 112 of 122 on the team simulator (123 faults, 8 of them on lines the RTL has since changed) | `make checker-firing` |
+| Checker assertions of the discriminator shown to fire by a deliberate fault, every row run on the current checkers | 109 of 123 on Verilator, 113 of 123 on the team simulator (124 faults, 8 of them on lines the RTL has since changed) | `make checker-firing` |
 | Checker assertions of the analyzer shown to fire by a deliberate fault, on the checkers before the sampled `rst_n` and `ENABLE` gating | 124 of 130 on the team simulator, 118 of 130 on Verilator (128 faults) | `make checker-firing` |
 | Checker assertions of the gain engine shown to fire by a deliberate fault, on the current checkers | 116 of 116 on the team simulator, 110 of 116 on Verilator (118 faults) | `make checker-firing` |
 | Directed cases of the discriminator on Icarus, through the netlist | 25 of 25 passed with the model check (the first 23 in three parts, `sync_run_fall` and `switch_off_sweep` alone, not in one call of the target) | `make test-icarus` |
@@ -375,7 +375,6 @@ section "Known issues in detail" of the test plan.
 - The checkers of the discriminator and the analyzer compare some timing-dependent outcomes by invariants or within a window of clocks, because the exact clock depends on arbitration the model does not follow.
 - No analyzer, gain engine or filter case reaches a nonzero high word of a 64-bit counter at the top level, because 2^32 events take too long to simulate; the carry is shown in the analyzer's counter unit test only.
 - Five mutants (m004, m034, m060, m071, m106) are waived as equivalent by written reasoning, not by an equivalence tool, and m039 is killed only by a unit test, because the register block never selects a counter past the last one.
-- Mutant m020 survives, so `make mutants` fails, because no check looks at the clock in which a waiting event closes in the gate-sum engine, and the discriminator has no waiver left.
 - `make checker-firing` fails and stays outside `make ci`, because some assertions cannot fire on Verilator's two-state runs, some rows' lines have moved, f007 and f016 no longer fire, and the analyzer's and the gain engine's rows were not run again on the current checkers.
 - `.ci/run` takes 200 processor-minutes and 40 minutes 31 seconds on 8 cores against aims of 150 and 30, because the filter's judge mutants run the 40,000-record judge unit test and the shared compiler cache only cut the mutants' builds; on 2 cores it takes over an hour and a half.
 - Verilator gives no expression coverage and no line points on continuous assignments, so the coverage figure does not cover them.
