@@ -211,6 +211,8 @@ module slk_registers
   logic [COMMAND_W-1:0] command_q;
   logic sync_missed_q;
   logic sync_loaded_q;
+  logic status_sync_missed;
+  logic status_sync_loaded;
   logic [BIN_BASE_W-1:0] bin_base_q;
   logic [TS_W-1:0] sync_value_q;
   slk_time_t snap_now_q;
@@ -359,6 +361,12 @@ module slk_registers
       end
     end
   end
+
+  // Show each result in its strobe clock
+  // The sticky bits trail the strobes by a clock, so STATUS also takes the strobe itself to
+  // show the result in the clock in which SYNC_ARMED clears.
+  assign status_sync_missed = sync_missed_q || sync_missed;
+  assign status_sync_loaded = sync_loaded_q || sync_loaded;
 
   // Request and copy configurations
   // An APPLY written in the copy clock is served by that copy.
@@ -541,8 +549,8 @@ module slk_registers
             global_word[STATUS_ACTIVE_BANK] = threshold_table.active_bank;
             global_word[STATUS_BANK_VALID] = threshold_table.bank_valid;
             global_word[STATUS_SYNC_ARMED] = sync_armed;
-            global_word[STATUS_SYNC_MISSED] = sync_missed_q;
-            global_word[STATUS_SYNC_LOADED] = sync_loaded_q;
+            global_word[STATUS_SYNC_MISSED] = status_sync_missed;
+            global_word[STATUS_SYNC_LOADED] = status_sync_loaded;
             global_word[STATUS_IDLE] = idle;
           end
           4'(WORD_BIN_BASE): global_word = 32'(bin_base_q);

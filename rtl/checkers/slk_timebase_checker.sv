@@ -21,6 +21,7 @@ module slk_timebase_checker
   logic      armed_edge_q;
   logic      allowed_q;
   logic      rearm_q;
+  logic      armed_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -28,11 +29,13 @@ module slk_timebase_checker
       armed_edge_q <= 1'b0;
       allowed_q <= 1'b0;
       rearm_q <= 1'b0;
+      armed_q <= 1'b0;
     end else begin
       counting_q <= 1'b1;
       armed_edge_q <= sync_armed && sync_rise;
       allowed_q <= !run && idle;
       rearm_q <= sync_arm;
+      armed_q <= sync_armed;
     end
     now_q <= now;
   end
@@ -61,6 +64,10 @@ module slk_timebase_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && (sync_loaded || sync_missed) |-> sync_armed == rearm_q)
   else $error("time base: arm not used up by the edge");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && armed_q && !sync_armed && !rearm_q |-> sync_loaded || sync_missed)
+  else $error("time base: arm used up without a sync result");
 
 endmodule
 
