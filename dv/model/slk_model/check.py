@@ -310,7 +310,8 @@ class Checker:
         bank, valid = self.model.bank_state(segment, clock)
         word = bank | (spec.STATUS_BANK_VALID if valid else 0)
         armed = False
-        missed = loaded = False
+        shown = {spec.STATUS_SYNC_MISSED: None, spec.STATUS_SYNC_LOADED: None}
+        bits = {"missed": spec.STATUS_SYNC_MISSED, "loaded": spec.STATUS_SYNC_LOADED}
         events = []
         for effect in segment.sync_arms:
             events.append((effect, "arm"))
@@ -323,20 +324,17 @@ class Checker:
                 break
             if what == "arm":
                 armed = True
-            elif what == "loaded":
+            elif what in bits:
                 armed = False
-                loaded = True
-            elif what == "missed":
-                armed = False
-                missed = True
+                shown[bits[what]] = when
             else:
-                if what[1] & spec.STATUS_SYNC_MISSED:
-                    missed = False
-                if what[1] & spec.STATUS_SYNC_LOADED:
-                    loaded = False
+                # A clear completing in or before the clock an outcome first shows leaves it set
+                for bit, since in shown.items():
+                    if what[1] & bit and since is not None and since < when - 1:
+                        shown[bit] = None
         word |= spec.STATUS_SYNC_ARMED if armed else 0
-        word |= spec.STATUS_SYNC_MISSED if missed else 0
-        word |= spec.STATUS_SYNC_LOADED if loaded else 0
+        for bit, since in shown.items():
+            word |= bit if since is not None else 0
         # Check IDLE only well inside or well away from activity
         busy = any(low + IDLE_MARGIN <= clock <= high - IDLE_MARGIN for low, high in segment.in_flight)
         near = any(low - IDLE_MARGIN <= clock <= high + IDLE_MARGIN for low, high in segment.in_flight)
