@@ -219,6 +219,10 @@ The merger's sent and drop reports are registered once before they reach the
 counters, so a record is counted one clock after its handshake or drop. The
 other counters take their strobes in the clock they arrive.
 
+The time base's load and miss strobes set the sticky ``STATUS`` bits, which
+hold them from the next clock. A read takes each sticky bit ORed with its
+strobe, so the outcome shows in the clock in which ``SYNC_ARMED`` clears.
+
 RAMs and macros
 ---------------
 

@@ -733,6 +733,9 @@ load needs an empty block with ``RUN`` low, output time stamps never decrease
 within a run. A sync edge while records are in flight is ignored and only
 reported.
 
+``STATUS`` shows ``SYNC_LOADED`` or ``SYNC_MISSED`` from clock *t*\ :sub:`0` +
+3, the clock in which ``SYNC_ARMED`` clears.
+
 "In flight" means any channel with an arm in progress, a trigger on its way to
 the integrator or a held event, any event in the processor, or any record in
 the merger. A channel with ``RUN`` and its ``ENABLE`` bit both set also counts
@@ -1292,6 +1295,10 @@ Requests that meet
        increment.
    * - Sync edge with records in flight or ``RUN`` high
      - No load; ``SYNC_MISSED`` is set and the arm is used up.
+   * - ``STATUS`` write of 1 to ``SYNC_LOADED`` or ``SYNC_MISSED`` completing
+       in the clock in which that bit first shows
+     - The bit stays set, because the write was issued before you could read
+       the new outcome.
    * - Two records with equal time stamp and fraction
      - Lower channel number first.
    * - Second pulse on a gate edge
