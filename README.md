@@ -313,7 +313,7 @@ switched-off channels were made to hold still:
 | Build | Cells | Registers | Area | Estimate after repair | Worst ideal-clock path before repair |
 | --- | --- | --- | --- | --- | --- |
 | before | 401,818 | 105,904 | 74,162 um2 | +13 ps | -147 ps |
-| release 1.0 | 377,784 | 95,433 | 69,369 um2 | +13 ps | -120 ps |
+| release 1.0 | 377,968 | 95,434 | 69,383 um2 | +4 ps | -143 ps |
 
 Both have 36 `fakeram7_256x32` and 4 `fakeregfile_128x64` macros.
 
@@ -344,7 +344,7 @@ macros, and the gain engine and the filter whole. After routing, at the slow (WC
 | `slk_event_processor` | 9,740 | 4 | 250.8 ps | 48.3 ps | 550.4 ps | 22.0 ps | 0 | proved |
 | `slk_merger` | 26,285 | 4 | 49.6 ps | 53.4 ps | 647.5 ps | 20.3 ps | 0 | proved |
 | `slk_timebase` | 666 | 0 | 194.4 ps | 34.6 ps | 813.8 ps | 30.0 ps | 0 | proved |
-| `slk_registers` (8 channels) | 47,090 | 0 | 47.1 ps | 62.8 ps | 480.4 ps | 26.8 ps | 0 | proved |
+| `slk_registers` (8 channels) | 48,168 | 0 | 139.7 ps | 66.7 ps | 527.1 ps | 28.2 ps | 0 | proved |
 | `slk_analyzer_top` (whole) | 24,449 | 5 | 418.9 ps | 47.3 ps | 629.5 ps | 17.6 ps | 0 | proved |
 | `slk_gain_top` (whole) | 40,607 | 0 | 457.6 ps | 49.8 ps | 636.2 ps | 21.0 ps | 0 | proved |
 | `slk_filter_top` (whole) | 26,332 | 0 | 156.0 ps | 45.4 ps | 550.1 ps | 18.0 ps | 0 | proved |
@@ -363,7 +363,7 @@ buffers that repair added.
 Each line gives the issue and its reason. The detail of each is in the
 section "Known issues in detail" of the test plan.
 
-- Synthesis of the discriminator meets 2 ns only by the estimate after repair (13 ps to spare), with five paths short on ideal clocks, because the CFD product, the gate-sum product, the ratio multiply, the merger's minimum tree and the integrator's prefix-sum enable were not pipelined further. Every routed unit meets setup and hold at both corners.
+- Synthesis of the discriminator meets 2 ns only by the estimate after repair (4 ps to spare), with five paths short on ideal clocks, because the CFD product, the gate-sum product, the ratio multiply, the merger's minimum tree and the integrator's prefix-sum enable were not pipelined further. Every routed unit meets setup and hold at both corners.
 - Synthesis of the filter misses 2 ns by 46 ps on ideal clocks before repair (1 ps to spare after repair), because the judge's 35-bit low sum is taken in one clock. Its routed layout meets setup by 156 ps.
 - The full discriminator is laid out only unit by unit, and its register block at 8 channels, because each is past the 40,000 cells of a block laid out whole.
 - The macros of the merger and of the analyzer are placed by a script, because the macro placer's own choice did not route.
