@@ -727,8 +727,8 @@ two-flop synchronizer. Let clock *t*\ :sub:`0` be the clock whose ending
 rising edge is the first to sample ``sync_in`` high after it was sampled low.
 If the input is armed, the block decides in clock *t*\ :sub:`0` + 2:
 
-* If ``RUN`` is 0 and nothing is in flight in that clock (``STATUS.IDLE``),
-  ``now`` is loaded so that it reads ``SYNC_VALUE`` + 3 in clock *t*\ :sub:`0` +
+* If ``RUN`` is 0 in that clock and in the clock before, and nothing is in
+  flight (so ``STATUS.IDLE`` is 1), ``now`` is loaded so that it reads ``SYNC_VALUE`` + 3 in clock *t*\ :sub:`0` +
   3, as if ``now`` had been ``SYNC_VALUE`` in clock *t*\ :sub:`0`. The sum is
   formed on 64 bits from the zero-extended 48-bit value, so bits 63:48 become
   0 unless the sum carries into bit 48. ``STATUS.SYNC_LOADED`` is set.
