@@ -4412,13 +4412,14 @@ Known issues in detail
 The README lists each known issue in one line. This section gives the detail.
 
 * Synthesis of the discriminator meets the clock only by the synthesis tool's
-  estimate after repair (13 ps to spare). Its report on ideal clocks before
-  buffering and sizing shows five paths short: the CFD product behind the
-  applied select (120 ps), the gate-sum product (109 ps), the ratio multiply
-  (80 ps), the merger's minimum tree (70 ps) and, new with the switch-off
-  gating, the integrator's prefix-sum enable (0.2 ps). The first four were
-  listed after two rounds of pipelining, and no timing exception was added.
-  Every unit's routed layout meets setup and hold at both corners.
+  estimate after repair (4 ps to spare). Its report on ideal clocks before
+  buffering and sizing shows five paths short: the gate-sum product (143 ps),
+  the ratio multiply (134 ps), the integrator's prefix-sum enable (115 ps),
+  the CFD product behind the applied select (102 ps) and the merger's release
+  compare against the time base (84 ps). The same five units were short, in a
+  different order, before the last change to the register unit, which touched
+  none of them. No timing exception was added, and every unit's routed layout
+  meets setup and hold at both corners.
 
 * The full discriminator is laid out only unit by unit, and the register block
   at 8 channels (40,122 cells, just above the 40,000-cell limit for a whole

@@ -372,7 +372,7 @@ buffers that repair added.
 Each line gives the issue and its reason. The detail of each is in the
 section "Known issues in detail" of the test plan.
 
-- Synthesis of the discriminator meets 2 ns only by the estimate after repair (4 ps to spare), with five paths short on ideal clocks, because the CFD product, the gate-sum product, the ratio multiply, the merger's minimum tree and the integrator's prefix-sum enable were not pipelined further. Every routed unit meets setup and hold at both corners.
+- Synthesis of the discriminator meets 2 ns only by the estimate after repair (4 ps to spare), with five paths short on ideal clocks, because the gate-sum product, the ratio multiply, the integrator's prefix-sum enable, the CFD product and the merger's release compare were not pipelined further. Every routed unit meets setup and hold at both corners.
 - Synthesis of the filter misses 2 ns by 46 ps on ideal clocks before repair (1 ps to spare after repair), because the judge's 35-bit low sum is taken in one clock. Its routed layout meets setup by 156 ps.
 - The full discriminator is laid out only unit by unit, and its register block at 8 channels, because each is past the 40,000 cells of a block laid out whole.
 - The macros of the merger and of the analyzer are placed by a script, because the macro placer's own choice did not route.
