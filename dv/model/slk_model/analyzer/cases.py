@@ -33,6 +33,7 @@ class Case:
         self.meta = {"name": name, "seed": seed, "kind": kind, "exact": exact, "bin_width": bin_width,
                      "checks": [], "notes": []}
         self.models = None
+        self.closed_models = []
 
     # Registers
     def write(self, address, data, strobe=0xF):
@@ -131,16 +132,20 @@ class Case:
         return beats
 
     def plan(self):
-        self.models = []
-        for segment, accesses in enumerate(self.cmds.planned):
+        # Keep the models of segments that a reset has closed, because nothing is added to them
+        closed = self.closed_models[:len(self.cmds.resets)]
+        self.models = list(closed)
+        for segment in range(len(closed), len(self.cmds.planned)):
+            accesses = self.cmds.planned[segment]
             for access in accesses:
                 access.expect_error = None
             model = SegmentModel(self.transferred(segment), accesses, observed=False,
                                  bin_width=self.bin_width).run()
             self.models.append(model)
+        self.closed_models = self.models[:len(self.cmds.resets)]
         return self.models[-1]
 
-    def finish(self, margin=200):
+    def read_out(self, margin=200):
         """Wait for DONE, then read STATUS, every counter, every bin and STATUS again."""
         model = self.plan()
         self.at(max(self.clock, model.done_estimate() + margin, self.last_beat() + margin))
@@ -148,6 +153,9 @@ class Case:
         self.read_counters()
         self.read_histograms()
         self.read(spec.STATUS)
+
+    def finish(self, margin=200):
+        self.read_out(margin)
         self.cmds.end()
 
     def save(self, folder):
