@@ -64,23 +64,24 @@ class Run:
     def reads(self, segment=-1):
         return [access for access in self.accesses[segment] if not access.write and not access.error]
 
-    def last_value(self, address, before=None):
+    def last_value(self, address, before=None, segment=-1):
         value = None
-        for access in self.reads():
+        for access in self.reads(segment):
             if before is not None and access.ready >= before:
                 break
             if access.address == address:
                 value = access.data
         return value
 
-    def counter(self, name, before=None):
-        low = self.last_value(spec.COUNTER_OFFSET[name], before)
-        high = self.last_value(spec.COUNTER_OFFSET[name] + 4, before)
+    def counter(self, name, before=None, segment=-1):
+        low = self.last_value(spec.COUNTER_OFFSET[name], before, segment)
+        high = self.last_value(spec.COUNTER_OFFSET[name] + 4, before, segment)
         return None if low is None or high is None else high << 32 | low
 
-    def histogram(self, name):
+    def histogram(self, name, segment=-1):
         base, bins = {entry[0]: entry[1:] for entry in spec.HISTOGRAMS}[name]
-        values = [self.last_value(base + 4 * index) for index in range(bins)]
+        final = {access.address: access.data for access in self.reads(segment)}
+        values = [final.get(base + 4 * index) for index in range(bins)]
         return None if None in values else np.array(values, dtype=np.int64)
 
 
@@ -92,27 +93,38 @@ def model_check(run, figures):
     return passed
 
 
-def conservation(run, figures):
-    selected, stored = run.counter("SELECTED"), run.counter("STORED")
-    drops, order = run.counter("HISTORY_DROPS"), run.counter("ORDER_ERRORS")
-    triggers, pairs = run.counter("TRIGGERS"), run.counter("ROSSI_PAIRS")
-    ra, a, rossi = run.histogram("RA"), run.histogram("A"), run.histogram("ROSSI")
+def conservation_rules(run, segment=-1):
+    """(rule, values, holds) of each conservation rule of a segment, holds None where a value was not read."""
+    selected, stored = run.counter("SELECTED", segment=segment), run.counter("STORED", segment=segment)
+    drops, order = run.counter("HISTORY_DROPS", segment=segment), run.counter("ORDER_ERRORS", segment=segment)
+    triggers, pairs = run.counter("TRIGGERS", segment=segment), run.counter("ROSSI_PAIRS", segment=segment)
+    ra, a, rossi = (run.histogram(name, segment) for name in ("RA", "A", "ROSSI"))
+    rules = []
     if None in (selected, stored, drops, order):
-        figures.missing("selected = stored + dropped + order errors", "a counter was not read")
+        rules.append(("selected = stored + dropped + order errors", "a counter was not read", None))
     else:
-        figures.target("selected = stored + dropped + order errors",
-                       f"{selected} = {stored} + {drops} + {order}", "equal", selected == stored + drops + order)
+        rules.append(("selected = stored + dropped + order errors", f"{selected} = {stored} + {drops} + {order}",
+                      selected == stored + drops + order))
     for name, bins in (("R+A", ra), ("A", a)):
         if bins is None or triggers is None:
-            figures.missing(f"{name} histogram sum = TRIGGERS", "a bin or TRIGGERS was not read")
+            rules.append((f"{name} histogram sum = TRIGGERS", "a bin or TRIGGERS was not read", None))
         else:
-            figures.target(f"{name} histogram sum = TRIGGERS", f"{int(bins.sum())} and {triggers}", "equal",
-                           int(bins.sum()) == triggers)
+            rules.append((f"{name} histogram sum = TRIGGERS", f"{int(bins.sum())} and {triggers}",
+                          int(bins.sum()) == triggers))
     if rossi is None or pairs is None:
-        figures.missing("Rossi histogram sum = ROSSI_PAIRS", "a bin or ROSSI_PAIRS was not read")
+        rules.append(("Rossi histogram sum = ROSSI_PAIRS", "a bin or ROSSI_PAIRS was not read", None))
     else:
-        figures.target("Rossi histogram sum = ROSSI_PAIRS", f"{int(rossi.sum())} and {pairs}", "equal",
-                       int(rossi.sum()) == pairs)
+        rules.append(("Rossi histogram sum = ROSSI_PAIRS", f"{int(rossi.sum())} and {pairs}",
+                      int(rossi.sum()) == pairs))
+    return rules
+
+
+def conservation(run, figures):
+    for rule, values, holds in conservation_rules(run):
+        if holds is None:
+            figures.missing(rule, values)
+        else:
+            figures.target(rule, values, "equal", holds)
 
 
 def counted_triggers(model):
