@@ -41,6 +41,7 @@ ANALYZER_NARROW := \
 # The histogram reads and the full history of make test are measured as well.
 ANALYZER_MEASURED := \
 	rate:4000000 \
+	gate_rate:800000 \
 	physics_uncorrelated:700000 \
 	physics_correlated:2000000
 

@@ -1057,6 +1057,60 @@ def rate(seed=1):
     return test
 
 
+# Settings, stream seeds and bursts of the gate engine's rate
+GATE_RATE_SETTINGS = (("longest", dict(predelay=4095, gate=4095, long_delay=32767, rossi_shift=0)),
+                      ("shortest", dict(predelay=1, gate=1, long_delay=0, rossi_shift=0)))
+GATE_RATE_SEEDS = (1, 2, 3, 4)
+GATE_RATE_BURSTS = (400, 1600)
+GATE_RATE_GAP_UNITS = 8000
+GATE_RATE_WARM_SPACING = 16
+
+
+@case
+def gate_rate(seed=1):
+    test = Case("gate_rate", seed, kind="measure")
+    test.meta["checks"] = ["gate engine clocks per event from DONE behind bursts of 400 and 1,600 records "
+                           "at one record per two clocks, at the longest and the shortest gates",
+                           "every burst record counted, none dropped"]
+    test.meta["bursts"] = []
+    rate_hz = gen.CLOCK_HZ * UNITS / GATE_RATE_GAP_UNITS
+    longest = max(spec.lookback(dict(spec.default_config(), **gates)) for _label, gates in GATE_RATE_SETTINGS)
+    for stream_seed in GATE_RATE_SEEDS:
+        # Draw one stream per seed, so the shorter burst is the start of the longer one
+        rng = np.random.default_rng(stream_seed)
+        warm = gen.background(rng, rate_hz, 20_000_000 * UNITS,
+                              duration_units=longest + 100 * GATE_RATE_GAP_UNITS)
+        burst = gen.background(rng, rate_hz, warm[-1].time + 1, count=max(GATE_RATE_BURSTS))
+        for label, gates in GATE_RATE_SETTINGS:
+            for count in GATE_RATE_BURSTS:
+                if test.clock:
+                    test.reset()
+                log(f"gate_rate: {label} gates, stream seed {stream_seed}, {count} records")
+                test.configure(**gates)
+                test.clear()
+                test.ctrl(True, spec.CTRL_IRQ_DONE)
+
+                # Warm up faster than real time but slower than the gate engine, which then idles
+                clock = test.send(warm, test.clock + 10, spacing=GATE_RATE_WARM_SPACING)
+                test.at(clock + 200)
+                test.command(spec.START)
+
+                # Send the burst at one record per two clocks and stop after it
+                first = test.clock + 10
+                clock = test.send(burst[:count], first, spacing=2)
+                test.at(clock + 2)
+                stop = test.command(spec.STOP)
+                test.read_out()
+                counted = sum(test.models[-1].stored_counted)
+                if counted != count:
+                    raise ValueError(f"gate_rate: {counted} of {count} burst records counted")
+                test.meta["bursts"].append({"segment": len(test.beats) - 1, "gates": label,
+                                            "stream_seed": stream_seed, "records": count,
+                                            "first_clock": first + 1, "stop_clock": stop.ready})
+    test.cmds.end()
+    return test
+
+
 PHYSICS_CONFIG = dict(predelay=2, gate=100, long_delay=1000, rossi_shift=3)
 
 

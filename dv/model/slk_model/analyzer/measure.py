@@ -23,6 +23,7 @@ TARGETS = {
     "sigma_limit": 3.0,
     "die_away_tolerance": 0.05,
     "histogram_wait_states": spec.HISTOGRAM_CLOCKS - 2,
+    "gate_clocks_per_event": 7,
 }
 
 
@@ -246,8 +247,67 @@ def measure_host_access(run, figures):
                    min(waits) == max(waits) == bound)
 
 
+def drain_end(changes, after):
+    """Clock of DONE, the clock before irq first rises after a clock."""
+    for clock, level in changes:
+        if level and clock > after:
+            return clock - 1
+    return None
+
+
+def measure_gate_rate(run, figures):
+    bursts = run.meta.get("bursts")
+    if not bursts:
+        figures.missing("gate engine rate", "case.json lists no bursts")
+        return
+    changes = files.read_irq(os.path.join(run.folder, "irq.txt"))
+    limit = TARGETS["gate_clocks_per_event"]
+    log(f"gate engine target: at most {limit:.2f} clocks per event at two decimals, so {limit + 0.004:.3f} "
+        f"meets it and {limit + 0.005:.3f} misses")
+
+    # Check the counts and find DONE behind every burst
+    ends = {}
+    for burst in bursts:
+        segment = burst["segment"]
+        records = burst["records"]
+        name = f"segment {segment}, {burst['gates']} gates, stream seed {burst['stream_seed']}, {records} records"
+        triggers = run.counter("TRIGGERS", segment=segment)
+        drops = run.counter("HISTORY_DROPS", segment=segment)
+        rules = conservation_rules(run, segment)
+        done = drain_end(changes[segment], burst["stop_clock"]) if segment < len(changes) else None
+        passed = triggers == records and drops == 0 and done is not None and all(rule[2] for rule in rules)
+        drained = "never" if done is None else f"{done - burst['first_clock']} clocks after the first record"
+        broken = [rule for rule, _values, holds in rules if not holds]
+        figures.target(name, f"TRIGGERS {triggers}, HISTORY_DROPS {drops}, "
+                       f"conservation {'broken in ' + ', '.join(broken) if broken else 'holds'}, DONE {drained}",
+                       f"TRIGGERS {records}, no drop, conservation", passed)
+        if done is not None:
+            ends[burst["gates"], burst["stream_seed"], records] = done - burst["first_clock"]
+
+    # Judge the clocks per event from the two bursts of each seed and setting
+    settings = {}
+    for burst in bursts:
+        settings.setdefault((burst["gates"], burst["stream_seed"]), set()).add(burst["records"])
+    values = {}
+    for (gates, seed), lengths in settings.items():
+        name = f"gate engine, {gates} gates, stream seed {seed}"
+        short, long = min(lengths), max(lengths)
+        if (gates, seed, short) not in ends or (gates, seed, long) not in ends:
+            figures.missing(name, "DONE was not seen after one of the bursts")
+            continue
+        difference = ends[gates, seed, long] - ends[gates, seed, short]
+        extra = long - short
+        value = difference / extra
+        values.setdefault(gates, []).append(value)
+        figures.target(name, f"{value:.3f} clocks per event ({difference} clocks over {extra} events)",
+                       f"{limit:.2f} or less", 200 * difference < (200 * limit + 1) * extra)
+    for gates, found in values.items():
+        log(f"{gates} gates: {min(found):.3f} to {max(found):.3f} clocks per event over {len(found)} seeds")
+
+
 MEASURES = {
     "rate": (measure_rate,),
+    "gate_rate": (measure_gate_rate,),
     "physics_uncorrelated": (measure_uncorrelated,),
     "physics_correlated": (measure_correlated,),
     "m4_histogram_reads": (measure_host_access,),
