@@ -1666,6 +1666,11 @@ that misses its target fails the run.
      - history drops at 16 Mcps with P + G = 8190, D = 32767 and
        ``ROSSI_SHIFT`` 6 over at least 100,000 events, then behind a burst of
        512 records at one record per two clocks; conservation
+   * - ``gate_rate``
+     - the gate engine's clocks per event at the longest gates (P = G =
+       4095, D = 32767, ``ROSSI_SHIFT`` 0) and, for reference, the shortest
+       (P = G = 1, D = 0), on stream seeds 1 to 4; every burst record counted, no
+       drop; conservation in each of the 16 reset segments
    * - ``physics_uncorrelated``
      - R+A minus A doubles of a Poisson source; conservation
    * - ``physics_correlated``
@@ -1676,8 +1681,24 @@ that misses its target fails the run.
    * - ``history_full``
      - conservation with drops
 
-The latest ``make measure-analyzer`` gave these figures, all within their
-targets.
+In ``gate_rate`` each reset segment enables the analyzer with the neutron
+class selected, warms it with Poisson records about 8,000 units apart (sent 16
+clocks apart, which the gate engine follows without a backlog), starts a cycle
+and sends a burst of 400 or 1,600 records at one record per two clocks whose
+time stamps continue the same Poisson stream. ``STOP`` follows the last
+record, and the end of draining is the clock of ``DONE``, one clock before
+``irq`` rises with only ``IRQ_DONE`` masked in. The case builder draws the
+stream of each of the stream seeds 1 to 4 once, so the short burst is the
+start of the long one and both segments are identical up to the end of the
+short burst. The run itself has simulator seed 1, like the other measurements.
+The clocks per event are the difference of the two ends of draining over the
+1,200 extra records. The figure is judged at two decimals, so 7.004 meets the
+specification's 7 clocks per event and 7.005 misses it. Run it alone with
+``make measure-analyzer_gate_rate``. It takes about 16 seconds of processor
+time, the case files included.
+
+The latest runs of the measurements gave these figures. All are within
+their targets except the gate engine's rate at the longest gates.
 
 .. list-table::
    :header-rows: 1
@@ -1691,10 +1712,19 @@ targets.
    * - history drops behind the 512-record burst (``rate``)
      - none
      - none
+   * - gate engine clocks per event, longest gates (``gate_rate``)
+     - 7.00 or less on every stream
+     - 7.425 to 7.487 on stream seeds 1 to 4, missed
+   * - gate engine clocks per event, shortest gates (``gate_rate``)
+     - 7.00 or less on every stream
+     - 7.000 on stream seeds 1 to 4
+   * - bursts of ``gate_rate``
+     - every record counted, no drop
+     - all 16 bursts counted in full, no drop
    * - conservation (every case)
      - selected = stored + dropped + order errors, R+A and A sums =
        ``TRIGGERS``, Rossi sum = ``ROSSI_PAIRS``
-     - holds in all five, including 953 drops of 4,100 events in
+     - holds in all six, including 953 drops of 4,100 events in
        ``history_full``
    * - R+A minus A doubles, uncorrelated source
      - zero within 3 standard deviations
