@@ -23,8 +23,8 @@ module slk_analyzer_history
   localparam int unsigned ADDRESS_W = $clog2(DEPTH);
 
   // Refuse a prefetch depth the buffers are not built for
-  if (PREFETCH_DEPTH != 2) begin : gen_bad_prefetch
-    $fatal(1, "slk_analyzer_history: PREFETCH_DEPTH must be 2");
+  if (PREFETCH_DEPTH < 2 || (PREFETCH_DEPTH & (PREFETCH_DEPTH - 1)) != 0) begin : gen_bad_prefetch
+    $fatal(1, "slk_analyzer_history: PREFETCH_DEPTH must be a power of two from 2");
   end
 
   // Keep the positions comparable as serial numbers

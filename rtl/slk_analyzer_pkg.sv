@@ -14,7 +14,10 @@ package slk_analyzer_pkg;
   localparam int unsigned HISTORY_ENTRY_W = STORED_TIME_W + 2;
   localparam int unsigned TAP_COUNT = 4;
   localparam int unsigned READER_COUNT = TAP_COUNT + 2;
-  localparam int unsigned PREFETCH_DEPTH = 2;
+
+  // Each reader fetches up to eight entries ahead. Fewer leave the RAM idle at long
+  // gates, where one tap can take many steps for a trigger while the others wait.
+  localparam int unsigned PREFETCH_DEPTH = 8;
 
   // Reader order in the round robin
   localparam int unsigned READER_GATE_TRIGGER = 0;

@@ -4,7 +4,8 @@ module slk_analyzer_history_checker
   import slk_analyzer_pkg::*;
 #(
     parameter int unsigned DEPTH = HISTORY_DEPTH,
-    parameter int unsigned BUFFERED_W = 2
+    parameter int unsigned BUFFERED_W = $clog2(PREFETCH_DEPTH + 1),
+    parameter int unsigned SLOT_W = $clog2(PREFETCH_DEPTH)
 ) (
     input logic                                                  clk,
     input logic                                                  rst_n,
@@ -23,6 +24,8 @@ module slk_analyzer_history_checker
     input slk_history_ptr_t   [READER_COUNT-1:0]                 fetch_ptr,
     input slk_history_ptr_t   [READER_COUNT-1:0]                 backlog,
     input logic               [READER_COUNT-1:0][BUFFERED_W-1:0] buffered,
+    input logic               [READER_COUNT-1:0][    SLOT_W-1:0] head,
+    input logic               [READER_COUNT-1:0][    SLOT_W-1:0] tail,
     input logic               [READER_COUNT-1:0]                 returning
 );
 
@@ -71,6 +74,8 @@ module slk_analyzer_history_checker
   logic [READER_COUNT-1:0] backlog_wrong;
   logic [READER_COUNT-1:0] overflow;
   logic [READER_COUNT-1:0] grant_wrong;
+  logic [READER_COUNT-1:0] slots_wrong;
+  logic [READER_COUNT-1:0] waiting;
   logic [READER_COUNT-1:0] unwritten;
   logic [READER_COUNT-1:0] out_of_order;
   logic [READER_COUNT-1:0] entry_wrong;
@@ -102,6 +107,10 @@ module slk_analyzer_history_checker
       grant_wrong[reader] = grant[reader] && (write || unfetched == '0
           || {1'b0, buffered[reader]} + (BUFFERED_W + 1)'(returning[reader])
           >= (BUFFERED_W + 1)'(PREFETCH_DEPTH));
+      slots_wrong[reader] = tail[reader] != head[reader] + SLOT_W'(buffered[reader]);
+      waiting[reader] = unfetched != '0
+          && {1'b0, buffered[reader]} + (BUFFERED_W + 1)'(returning[reader])
+          < (BUFFERED_W + 1)'(PREFETCH_DEPTH);
       unwritten[reader] = pop && pops_q[reader] >= writes_q;
       out_of_order[reader] = pop && read_index[reader] != pops_q[reader][HISTORY_PTR_W-1:0];
       entry_wrong[reader] = pop && read_entry[reader] != shadow[read_index[reader][ADDRESS_W:0]];
@@ -163,6 +172,14 @@ module slk_analyzer_history_checker
   assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> grant_wrong == '0)
   else $error("history: readers %b granted without space or entry", $sampled(grant_wrong));
 
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> slots_wrong == '0)
+  else $error("history: slot tail of readers %b is not the head plus the count", $sampled(slots_wrong));
+
+  // The RAM never idles while a reader has space and an unread entry
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && enable && !write |-> grant != '0 || waiting == '0)
+  else $error("history: RAM idle while readers %b wait for an entry", $sampled(waiting));
+
   // Delivery in order, once each
   assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> unwritten == '0)
   else $error("history: readers %b popped more entries than were written", $sampled(unwritten));
@@ -194,7 +211,8 @@ endmodule
 
 bind slk_analyzer_history slk_analyzer_history_checker #(
     .DEPTH(DEPTH),
-    .BUFFERED_W(BUFFERED_W)
+    .BUFFERED_W(BUFFERED_W),
+    .SLOT_W(SLOT_W)
 ) u_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -213,5 +231,7 @@ bind slk_analyzer_history slk_analyzer_history_checker #(
     .fetch_ptr(fetch_ptr_q),
     .backlog(backlog_q),
     .buffered(buffered_q),
+    .head(head_q),
+    .tail(tail_q),
     .returning(return_q)
 );
