@@ -13,12 +13,24 @@ module slk_analyzer_history_tb;
   localparam int unsigned ACCESSES_PER_EVENT = 7;
   localparam int unsigned RATE_SETTLE = 12000;
   localparam int unsigned RATE_CLOCKS = 42000;
+  localparam int unsigned RATE_FULL_WINDOW = 100;
+  localparam int unsigned RATE_IN_FLIGHT = READER_COUNT * (PREFETCH_DEPTH + 1);
   localparam longint unsigned WATCHDOG_CLOCKS = 400000;
 
   localparam int unsigned READY_ALWAYS = 0;
   localparam int unsigned READY_RANDOM = 1;
   localparam int unsigned READY_STALLS = 2;
   localparam int unsigned READY_NEVER = 3;
+  localparam int unsigned READY_GATE = 4;
+
+  // Gate engine stand-in at the longest gates, with the tap offsets behind the
+  // trigger and the mean event spacing in units of 1/64 sample
+  localparam int unsigned FIRST_TAP = READER_RA_ENTER;
+  localparam int unsigned LAST_TAP = READER_A_LEAVE;
+  localparam longint TAP_OFFSET[READER_COUNT] = '{
+      0, 64 * 4095, 64 * (4095 + 4095), 64 * (32767 + 4095), 64 * (32767 + 4095 + 4095), 0
+  };
+  localparam real EVENT_SPACING = 8000.0;
 
   logic clk;
   logic rst_n;
@@ -75,8 +87,20 @@ module slk_analyzer_history_tb;
   int since_write;
   int disable_left;
 
+  // Gate engine stand-in state
+  logic popped[READER_COUNT];
+  logic gate_ready[READER_COUNT];
+  logic stopped[READER_COUNT];
+  logic stop_seen[READER_COUNT];
+  longint threshold[READER_COUNT];
+  logic trigger_loaded;
+  longint unsigned trigger_position;
+  longint event_time;
+  longint gate_triggers;
+
   // Reference model: entries written since enable and each reader's pops
   slk_history_entry_t model_entry[2**RING_W];
+  longint model_time[2**RING_W];
   longint unsigned model_writes;
   longint unsigned model_pops[READER_COUNT];
   int starve[READER_COUNT];
@@ -181,6 +205,7 @@ module slk_analyzer_history_tb;
     for (int reader = 0; reader < READER_COUNT; reader++) begin
       longint unsigned expected;
       expected = model_pops[reader];
+      popped[reader] = 1'b0;
       if (read_valid[reader] === 1'b1) begin
         starve[reader] = 0;
         if (expected >= model_writes) begin
@@ -209,6 +234,7 @@ module slk_analyzer_history_tb;
                ));
         end
         if (read_ready[reader]) begin
+          popped[reader] = 1'b1;
           model_pops[reader]++;
           total_pops++;
         end
@@ -227,15 +253,62 @@ module slk_analyzer_history_tb;
     // Written entry
     if (event_bus.valid) begin
       model_entry[slot(model_writes)] = event_bus.entry;
+      model_time[slot(model_writes)] = event_time;
       model_writes++;
       total_writes++;
     end
+  endtask
+
+  // Step the gate engine stand-in by the pops of the last clock and pick its
+  // readers' ready. Each tap pops while its head lies at or before its threshold
+  // and stops at the first head past it, and the next trigger is taken in the
+  // clock after every tap has stopped, as in the gate engine.
+  task automatic step_gate();
+    logic all_stopped;
+    all_stopped = trigger_loaded;
+    for (int reader = FIRST_TAP; reader <= LAST_TAP; reader++) begin
+      all_stopped = all_stopped && stopped[reader];
+    end
+
+    // Load, finish or carry on with the trigger
+    if (popped[READER_GATE_TRIGGER]) begin
+      trigger_loaded = 1'b1;
+      trigger_position = model_pops[READER_GATE_TRIGGER] - 1;
+      gate_triggers++;
+      for (int reader = FIRST_TAP; reader <= LAST_TAP; reader++) begin
+        threshold[reader] = model_time[slot(trigger_position)] - TAP_OFFSET[reader];
+        stopped[reader] = 1'b0;
+      end
+    end else if (all_stopped) begin
+      trigger_loaded = 1'b0;
+    end else begin
+      for (int reader = FIRST_TAP; reader <= LAST_TAP; reader++) begin
+        stopped[reader] = stopped[reader] || stop_seen[reader];
+      end
+    end
+
+    // Decide the pops of the next clock
+    all_stopped = trigger_loaded;
+    for (int reader = FIRST_TAP; reader <= LAST_TAP; reader++) begin
+      logic at_trigger;
+      logic reached;
+      logic live;
+      all_stopped = all_stopped && stopped[reader];
+      at_trigger = model_pops[reader] == trigger_position;
+      reached = read_valid[reader] === 1'b1
+          && model_time[slot(model_pops[reader])] <= threshold[reader];
+      live = trigger_loaded && !stopped[reader];
+      gate_ready[reader] = live && !at_trigger && reached;
+      stop_seen[reader] = live && (at_trigger || (read_valid[reader] === 1'b1 && !reached));
+    end
+    gate_ready[READER_GATE_TRIGGER] = !trigger_loaded || all_stopped;
   endtask
 
   // Pick the readers' ready for the next clock
   function automatic logic next_ready(input int reader);
     case (ready_mode[reader])
       READY_ALWAYS: return 1'b1;
+      READY_GATE: return gate_ready[reader];
       READY_RANDOM: return below(1000) < ready_permille[reader];
       READY_STALLS: begin
         if (stall_left[reader] == 0) begin
@@ -276,12 +349,17 @@ module slk_analyzer_history_tb;
       since_write = 0;
       if (model_full() && control_bus.enable) begin
         refused++;
+      end else if (ready_mode[READER_GATE_TRIGGER] == READY_GATE) begin
+        event_time += longint'(-EVENT_SPACING * $ln((real'(below(1 << 24)) + 1.0) / real'(1 << 24)));
+        event_bus.valid = 1'b1;
+        event_bus.entry = '{break_mark: 1'b0, counted: 1'b1, time_units: STORED_TIME_W'(event_time)};
       end else begin
         event_bus.valid = 1'b1;
         event_bus.entry = HISTORY_ENTRY_W'(draw());
       end
     end
 
+    if (ready_mode[READER_GATE_TRIGGER] == READY_GATE) step_gate();
     for (int reader = 0; reader < READER_COUNT; reader++) begin
       read_ready[reader] = next_ready(reader);
     end
@@ -306,6 +384,13 @@ module slk_analyzer_history_tb;
     disable_left = 2;
     run(3);
     phase_max_backlog = 0;
+    event_time = 0;
+    trigger_loaded = 1'b0;
+    for (int reader = 0; reader < READER_COUNT; reader++) begin
+      popped[reader] = 1'b0;
+      stopped[reader] = 1'b0;
+      stop_seen[reader] = 1'b0;
+    end
   endtask
 
   task automatic phase_done(input string name);
@@ -316,29 +401,33 @@ module slk_analyzer_history_tb;
              toggles, disabled_writes, errors);
   endtask
 
-  // Sustained rate with every reader always ready and writes as fast as the input can
-  task automatic measure_rate();
+  // Sustained rate with writes as fast as the input can, the readers set by the caller.
+  // An event is one write and six reads, so the clocks per event are judged from the
+  // writes and pops, which is exact to the few entries buffered at either end.
+  task automatic measure_rate(input string name);
+    longint unsigned start_full;
     longint unsigned start_clock;
-    longint unsigned start_events;
-    longint unsigned events;
+    longint unsigned start_accesses;
+    longint unsigned accesses;
     longint unsigned clocks;
     longint unsigned hundredths;
-    all_readers(READY_ALWAYS, 1000);
     write_every = MIN_WRITE_SPACING;
     toggle_permille = 0;
     restart();
-    run(RATE_SETTLE);
-    if (!model_full()) fail("rate: history not full after settling");
-    start_clock  = clock_count;
-    start_events = oldest_pops();
+    run(RATE_SETTLE - RATE_FULL_WINDOW);
+    start_full = full_clocks;
+    run(RATE_FULL_WINDOW);
+    if (full_clocks == start_full) fail($sformatf("%s rate: history not full after settling", name));
+    start_clock = clock_count;
+    start_accesses = total_writes + total_pops;
     run(RATE_CLOCKS);
-    events = oldest_pops() - start_events;
+    accesses = total_writes + total_pops - start_accesses;
     clocks = clock_count - start_clock;
-    hundredths = events == 0 ? 0 : (100 * clocks + events / 2) / events;
-    $display("  rate: %0d events to all six readers in %0d clocks, %0d.%02d clocks per event",
-             events, clocks, hundredths / 100, hundredths % 100);
-    if (events * ACCESSES_PER_EVENT < clocks) begin
-      fail($sformatf("rate below one event per %0d clocks", ACCESSES_PER_EVENT));
+    hundredths = accesses == 0 ? 0 : (100 * ACCESSES_PER_EVENT * clocks + accesses / 2) / accesses;
+    $display("  %s rate: %0d writes and pops in %0d clocks, %0d.%02d clocks per event",
+             name, accesses, clocks, hundredths / 100, hundredths % 100);
+    if (accesses + 64'(RATE_IN_FLIGHT) < clocks) begin
+      fail($sformatf("%s rate below one event per %0d clocks", name, ACCESSES_PER_EVENT));
     end
   endtask
 
@@ -451,9 +540,18 @@ module slk_analyzer_history_tb;
     write_every = 0;
     phase_done("paced");
 
-    // Sustained rate
-    measure_rate();
+    // Sustained rate with every reader ready
+    all_readers(READY_ALWAYS, 1000);
+    measure_rate("ready");
     phase_done("rate");
+
+    // Sustained rate with the gate engine stand-in at the longest gates
+    all_readers(READY_GATE, 1000);
+    ready_mode[READER_ROSSI_TRIGGER] = READY_ALWAYS;
+    gate_triggers = 0;
+    measure_rate("longest gates");
+    $display("  longest gates: %0d triggers taken", gate_triggers);
+    phase_done("gate rate");
 
     if (phase_max_backlog > max_backlog) max_backlog = phase_max_backlog;
     if (refused == 0) fail("no write was refused while full");
