@@ -3,7 +3,7 @@
 # history: unbounded, k-induction, readers popping at will
 # gates: unbounded, k-induction, gate engine on five readers
 # rossi: unbounded, k-induction, Rossi engine on its reader
-# cover: reached within 24 clocks, both engines
+# cover: reached within 32 clocks, both engines
 
 [tasks]
 history
@@ -17,7 +17,7 @@ gates: mode prove
 rossi: mode prove
 ~cover: depth 4
 cover: mode cover
-cover: depth 24
+cover: depth 32
 
 [engines]
 ~cover: smtbmc bitwuzla

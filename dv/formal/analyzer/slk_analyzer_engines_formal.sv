@@ -28,6 +28,8 @@ module slk_analyzer_engines_formal
   localparam int unsigned FILL_W = $clog2(DEPTH + 1);
   localparam int unsigned TALLY_W = 8;
   localparam int unsigned HITS_W = $clog2(ROSSI_WINDOW + 1);
+  localparam int unsigned BUFFERED_W = $clog2(PREFETCH_DEPTH + 1);
+  localparam int unsigned SLOT_W = $clog2(PREFETCH_DEPTH);
 
   typedef logic [TALLY_W-1:0] tally_t;
   typedef logic [HITS_W-1:0] hits_t;
@@ -234,9 +236,9 @@ module slk_analyzer_engines_formal
   slk_history_ptr_t   [READER_COUNT-1:0]                     pop_ptr;
   slk_history_ptr_t   [READER_COUNT-1:0]                     fetch_ptr;
   slk_history_ptr_t   [READER_COUNT-1:0]                     backlog;
-  logic               [READER_COUNT-1:0][               1:0] buffered;
-  logic               [READER_COUNT-1:0]                     head;
-  logic               [READER_COUNT-1:0]                     tail;
+  logic               [READER_COUNT-1:0][    BUFFERED_W-1:0] buffered;
+  logic               [READER_COUNT-1:0][        SLOT_W-1:0] head;
+  logic               [READER_COUNT-1:0][        SLOT_W-1:0] tail;
   logic               [READER_COUNT-1:0]                     returning;
   slk_history_entry_t [READER_COUNT-1:0][PREFETCH_DEPTH-1:0] slot;
   slk_history_entry_t [       DEPTH-1:0]                     memory;
@@ -279,10 +281,11 @@ module slk_analyzer_engines_formal
         assert (backlog[reader] == written);
 
         // Prefetch bookkeeping
-        assert (buffered[reader] + 2'(returning[reader]) <= 2'(PREFETCH_DEPTH));
+        assert ({1'b0, buffered[reader]} + (BUFFERED_W + 1)'(returning[reader])
+            <= (BUFFERED_W + 1)'(PREFETCH_DEPTH));
         assert (reserved == HISTORY_PTR_W'(buffered[reader]) + HISTORY_PTR_W'(returning[reader]));
         assert (!returning[reader] || reserved != '0);
-        assert (tail[reader] == head[reader] + buffered[reader][0]);
+        assert (tail[reader] == head[reader] + SLOT_W'(buffered[reader]));
 
         // Each entry popped once, in index order, and only once written
         assert (pops_q[reader] == pop_ptr[reader]);
@@ -331,8 +334,8 @@ module slk_analyzer_engines_formal
             slk_history_ptr_t index;
             index = pop_ptr[reader] + HISTORY_PTR_W'(entry);
             assert (
-              2'(entry) >= buffered[reader]
-              || slot[reader][head[reader] + 1'(entry)] == shadow_q[index[SHADOW_W-1:0]]);
+              BUFFERED_W'(entry) >= buffered[reader]
+              || slot[reader][head[reader] + SLOT_W'(entry)] == shadow_q[index[SHADOW_W-1:0]]);
           end
           if (returning[reader]) begin
             slk_history_ptr_t index;
