@@ -808,11 +808,12 @@ simulator or on both.
        in the whole block the event processor's checker tests the same time
        stamps first.
 
-The analyzer's checkers have 115 assertions, and the monitors of its testbench
+The analyzer's checkers have 117 assertions, and the monitors of its testbench
 have 15 (6 in ``slk_tb_analyzer_axis_monitor`` and 9 in
-``slk_tb_apb_monitor``, which the block's testbench shares). 124 of these 130
-assertions have a row, and every row was run. All 124 were shown to fire on
-the team simulator and 118 on Verilator.
+``slk_tb_apb_monitor``, which the block's testbench shares). 126 of these 132
+assertions have a row, and every row was run. All 126 were shown to fire on
+the team simulator and 120 on Verilator. Rows f532 and f533 are for the
+history checker's slot and idle-RAM assertions.
 
 .. list-table::
    :header-rows: 1
@@ -851,10 +852,10 @@ the team simulator and 118 on Verilator.
      - ``analyzer_basic``, ``analyzer_clear_readback``, ``analyzer_commands``,
        ``analyzer_registers``
    * - ``slk_analyzer_history_checker``
-     - 17
-     - 17
-     - 16
-     - 17
+     - 19
+     - 19
+     - 18
+     - 19
      - 0
      - ``analyzer_history``, ``analyzer_history_full``
    * - ``slk_analyzer_gates_checker``
@@ -1152,11 +1153,12 @@ table. Row counts, by the table as it stands:
      - 112
      - all 123
    * - analyzer
-     - 128
-     - 118
-     - 124
-     - none (results of the checkers before the ``ENABLE`` gating, and for
-       all but f216 and f363 to f368 before the reset gating)
+     - 130
+     - 120
+     - 126
+     - f532 and f533 (the others give results of the checkers before the
+       ``ENABLE`` gating, and for all but f216 and f363 to f368 before the
+       reset gating)
    * - gain engine
      - 118
      - 112
