@@ -614,12 +614,13 @@ history hold more than 2048 events is dropped. The engines run independently,
 so a backlog in one never holds the other, and the space held is the larger of
 their two needs.
 
-The gate engine takes one event in 7 clocks on average (one write, two trigger
-reads and four gate-edge reads share one RAM port), and the Rossi engine one
-trigger in max(1, hits) clocks. With 16 million selected events a second and
-the longest gates the history holds about 1,300 events. Whether an event is
-dropped depends on how far the engines are behind, which this specification
-does not fix to the clock; the counters say how many were dropped.
+The gate engine takes one event in 7 clocks on average at every gate setting
+(one write, two trigger reads and four gate-edge reads share one RAM port),
+and the Rossi engine one trigger in max(1, hits) clocks. With 16 million
+selected events a second and the longest gates the history holds about 1,300
+events. Whether an event is dropped depends on how far the engines are
+behind, which this specification does not fix to the clock; the counters say
+how many were dropped.
 
 Requests that meet
 ------------------

@@ -267,7 +267,7 @@ RA-enter, RA-leave, A-enter, A-leave and the Rossi trigger), three
    * - History
      - ``slk_analyzer_history``
      - 2048-entry delay line in one RAM, write pointer, six readers with
-       two-entry prefetch buffers, round-robin read grant, full flag
+       eight-entry prefetch buffers, round-robin read grant, full flag
    * - Coincidence gates
      - ``slk_analyzer_gates``
      - four taps stepped against per-trigger thresholds, R+A and A
@@ -338,6 +338,19 @@ whose clock is that of an ``ENABLE`` write still makes its decision and
 strobes two clocks later, and its write is ignored by the emptied history.
 ``input_busy`` covers the two compare clocks of a record that was sampled
 with ``RUNNING`` set.
+
+History prefetch
+~~~~~~~~~~~~~~~~
+
+Each reader offers the head of its own buffer of ``PREFETCH_DEPTH`` (8)
+entries in flops. A clock without a write grants the RAM, round robin, to a
+reader that has an unread written entry and space for it, counting the read
+in flight, and the entry is offered two clocks after the grant. A pop frees
+space from the next clock on, so the readers' ``ready`` never reaches the RAM
+address. At long gates a tap can take many steps for one trigger while the
+other readers wait with full buffers. Eight entries let the readers fetch that
+far ahead while the gate engine is busy. The RAM then stays busy through a
+backlog, and an event costs the RAM's 7 clocks at every gate setting.
 
 Registers and cycle
 ~~~~~~~~~~~~~~~~~~~

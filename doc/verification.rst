@@ -1700,7 +1700,7 @@ specification's 7 clocks per event and 7.005 misses it. Run it alone with
 time, the case files included.
 
 The latest runs of the measurements gave these figures. All are within
-their targets except the gate engine's rate at the longest gates.
+their targets.
 
 .. list-table::
    :header-rows: 1
@@ -1716,7 +1716,7 @@ their targets except the gate engine's rate at the longest gates.
      - none
    * - gate engine clocks per event, longest gates (``gate_rate``)
      - 7.00 or less on every stream
-     - 7.425 to 7.487 on stream seeds 1 to 4, missed
+     - 6.957 to 6.985 on stream seeds 1 to 4
    * - gate engine clocks per event, shortest gates (``gate_rate``)
      - 7.00 or less on every stream
      - 7.000 on stream seeds 1 to 4
