@@ -244,7 +244,9 @@ Multiplicity analyzer:
 | Correlated source: doubles against the generator's correlated pairs | 32,836 against 32,746, 0.07 standard deviations | within 3 | `make measure-analyzer_physics_correlated` |
 | Correlated source: Rossi die-away from a fit | 19.62 ns against 20.00 ns, -1.9 % | within 5 % | `make measure-analyzer_physics_correlated` |
 | Histogram read wait under 16 Mcps traffic | 4 wait states on all 1,024 reads | the specification's 4 | `make measure-analyzer_m4_histogram_reads` |
-| History sustained rate, every reader ready | 7.00 clocks per event | 7 | `make test T=analyzer_history` |
+| History sustained rate, every reader ready or the taps stepped as at the longest gates | 7.00 clocks per event in both | 7 | `make test T=analyzer_history` |
+| Gate engine rate behind a burst at the longest gates, four streams | 6.957 to 6.985 clocks per event | 7.00 or less | `make measure-analyzer_gate_rate` |
+| Gate engine rate behind a burst at the shortest gates, four streams | 7.000 clocks per event | 7.00 or less | `make measure-analyzer_gate_rate` |
 
 Gain-stabilization engine (the closed-loop settings, curve and spectrum are in
 the test plan):
@@ -294,7 +296,7 @@ Verification figures:
 | Analyzer proofs at a small size | 4 properties proved by induction, 10 covers reached | `make formal` |
 | Gain engine proofs at 4 channels | 5 properties proved by k-induction of depth 16, 1 cover reached; each of 8 deliberate faults gives a counterexample | `make formal`, `make formal-gain-planted` |
 | Checker assertions of the discriminator shown to fire by a deliberate fault, every row run on the current checkers | 108 of 122 on Verilator, 112 of 122 on the team simulator (123 faults, 8 of them on lines the RTL has since changed) | `make checker-firing` |
-| Checker assertions of the analyzer shown to fire by a deliberate fault, on the checkers before the sampled `rst_n` and `ENABLE` gating | 124 of 130 on the team simulator, 118 of 130 on Verilator (128 faults) | `make checker-firing` |
+| Checker assertions of the analyzer shown to fire by a deliberate fault, on the checkers before the sampled `rst_n` and `ENABLE` gating except f532 and f533 | 126 of 132 on the team simulator, 120 of 132 on Verilator (130 faults) | `make checker-firing` |
 | Checker assertions of the gain engine shown to fire by a deliberate fault, on the current checkers | 116 of 116 on the team simulator, 110 of 116 on Verilator (118 faults) | `make checker-firing` |
 | Directed cases of the discriminator on Icarus, through the netlist | 25 of 25 passed with the model check (the first 23 in three parts, `sync_run_fall` and `switch_off_sweep` alone, not in one call of the target) | `make test-icarus` |
 | Analyzer cases on Icarus, through its netlist | 25 of 25 passed with the model check (23 in one call of the target, `drain_long_walk` and `gate_reads_backlog` alone) | `make test-analyzer-icarus` |
@@ -317,10 +319,10 @@ switched-off channels were made to hold still:
 
 Both have 36 `fakeram7_256x32` and 4 `fakeregfile_128x64` macros.
 
-The analyzer (`make synth`): 22,044 cells, 5,091 of them registers,
-7,613 um2, one `fakeram7_2048x39` and four `fakeregfile_128x64` macros. It
-meets the clock by the estimate after repair (0 ps to spare) and by 85 ps on
-ideal clocks before repair.
+The analyzer (`make synth`): 26,883 cells, 6,419 of them registers,
+8,321 um2, one `fakeram7_2048x39` and four `fakeregfile_128x64` macros. It
+meets the clock by 18 ps by the estimate after repair and by 99 ps on ideal
+clocks before repair.
 
 The gain engine (`make synth`): 38,225 cells, 8,472 of them registers,
 5,406 um2 and no macro. It meets the clock by 103 ps by the estimate after
@@ -345,7 +347,7 @@ macros, and the gain engine and the filter whole. After routing, at the slow (WC
 | `slk_merger` | 26,285 | 4 | 49.6 ps | 53.4 ps | 647.5 ps | 20.3 ps | 0 | proved |
 | `slk_timebase` | 666 | 0 | 194.4 ps | 34.6 ps | 813.8 ps | 30.0 ps | 0 | proved |
 | `slk_registers` (8 channels) | 47,090 | 0 | 47.1 ps | 62.8 ps | 480.4 ps | 26.8 ps | 0 | proved |
-| `slk_analyzer_top` (whole) | 24,449 | 5 | 418.9 ps | 47.3 ps | 629.5 ps | 17.6 ps | 0 | proved |
+| `slk_analyzer_top` (whole) | 29,503 | 5 | 444.8 ps | 52.6 ps | 633.4 ps | 18.2 ps | 0 | proved |
 | `slk_gain_top` (whole) | 40,607 | 0 | 457.6 ps | 49.8 ps | 636.2 ps | 21.0 ps | 0 | proved |
 | `slk_filter_top` (whole) | 26,332 | 0 | 156.0 ps | 45.4 ps | 550.1 ps | 18.0 ps | 0 | proved |
 
