@@ -5,7 +5,7 @@ set -euo pipefail
 
 BUILD=${BUILD:-build}
 OUT=$BUILD/formal/planted
-DEPTH=24
+DEPTH=32
 HERE=dv/formal/analyzer
 
 # name, proof file, task, unit, text in the unit, text that replaces it
