@@ -841,11 +841,12 @@ simulator or on both.
        in the whole block the event processor's checker tests the same time
        stamps first.
 
-The analyzer's checkers have 115 assertions, and the monitors of its testbench
+The analyzer's checkers have 117 assertions, and the monitors of its testbench
 have 15 (6 in ``slk_tb_analyzer_axis_monitor`` and 9 in
-``slk_tb_apb_monitor``, which the block's testbench shares). 124 of these 130
-assertions have a row, and every row was run. All 124 were shown to fire on
-the team simulator and 118 on Verilator.
+``slk_tb_apb_monitor``, which the block's testbench shares). 126 of these 132
+assertions have a row, and every row was run. All 126 were shown to fire on
+the team simulator and 120 on Verilator. Rows f533 and f534 are for the
+history checker's slot and idle-RAM assertions.
 
 .. list-table::
    :header-rows: 1
@@ -884,10 +885,10 @@ the team simulator and 118 on Verilator.
      - ``analyzer_basic``, ``analyzer_clear_readback``, ``analyzer_commands``,
        ``analyzer_registers``
    * - ``slk_analyzer_history_checker``
-     - 17
-     - 17
-     - 16
-     - 17
+     - 19
+     - 19
+     - 18
+     - 19
      - 0
      - ``analyzer_history``, ``analyzer_history_full``
    * - ``slk_analyzer_gates_checker``
@@ -1188,11 +1189,12 @@ table. Row counts, by the table as it stands:
      - 113
      - all 124
    * - analyzer
-     - 128
-     - 118
-     - 124
-     - none (results of the checkers before the ``ENABLE`` gating, and for
-       all but f216 and f363 to f368 before the reset gating)
+     - 130
+     - 120
+     - 126
+     - f533 and f534 (the others give results of the checkers before the
+       ``ENABLE`` gating, and for all but f216 and f363 to f368 before the
+       reset gating)
    * - gain engine
      - 118
      - 112
@@ -1794,7 +1796,7 @@ specification's 7 clocks per event and 7.005 misses it. Run it alone with
 time, the case files included.
 
 The latest runs of the measurements gave these figures. All are within
-their targets except the gate engine's rate at the longest gates.
+their targets.
 
 .. list-table::
    :header-rows: 1
@@ -1810,7 +1812,7 @@ their targets except the gate engine's rate at the longest gates.
      - none
    * - gate engine clocks per event, longest gates (``gate_rate``)
      - 7.00 or less on every stream
-     - 7.425 to 7.487 on stream seeds 1 to 4, missed
+     - 6.957 to 6.985 on stream seeds 1 to 4
    * - gate engine clocks per event, shortest gates (``gate_rate``)
      - 7.00 or less on every stream
      - 7.000 on stream seeds 1 to 4
