@@ -441,14 +441,16 @@ pnr-gate-analyzer-reset: $(ANALYZER_GATE_NETLIST)
 	grep -q '^PASS' $$dir/run.log && ! grep -Eq '^(FAIL|ERROR)' $$dir/run.log || status=1; \
 	mark $$status $$start $(GATE_DIR)/status/analyzer_reset
 
-# One short analyzer case on the netlist, with the port monitors and the model check
+# One short analyzer case on the netlist, with the port monitors and the model check. The cover
+# points stay out, because they bind to internal signals of the RTL that the netlist does not have.
+ANALYZER_GATE_MONITORS := $(filter-out %_cover.sv,$(call list_files,dv/analyzer/slk_tb_analyzer_monitors.f))
 pnr-gate-analyzer-top: $(GATE_DIR)/slk_analyzer_top_netlist.v $(ANALYZER_CASES)/$(ANALYZER_GATE_CASE)/cmds.txt
 	@$(STEP_MARK); run=analyzer_$(ANALYZER_GATE_CASE); dir=$(GATE_DIR)/$$run; rm -rf $$dir; \
 	mkdir -p $$dir $(GATE_DIR)/status; \
 	echo "pnr: analyzer gate-level case $(ANALYZER_GATE_CASE)"; start=$$(date +%s); status=0; \
 	$(call SIM_TEAM_RUN,slk_tb_analyzer_top,$(GATE_SIM_OPTIONS) $(CELL_MODELS) \
 	  $(MODEL_FILES) $(GATE_DIR)/slk_analyzer_top_netlist.v dv/analyzer/slk_tb_analyzer_netlist.sv \
-	  -f dv/analyzer/slk_tb_analyzer_top.f -f dv/analyzer/slk_tb_analyzer_monitors.f,1, \
+	  -f dv/analyzer/slk_tb_analyzer_top.f $(ANALYZER_GATE_MONITORS),1, \
 	  +case=$(ANALYZER_CASES)/$(ANALYZER_GATE_CASE) +out=$$dir +max_clocks=$(ANALYZER_GATE_CASE_CLOCKS),,$(GATE_DIR)/analyzer_cache) \
 	  > $$dir/run.log 2>&1 || status=$$?; \
 	grep -E '^(PASS|FAIL|ERROR)' $$dir/run.log || true; \
