@@ -661,7 +661,9 @@ f357 for the gain engine's, f358 to f362 are second rows for assertions of
 the discriminator and the analyzer whose first row cannot break them, and
 f363 to f369 are for unknown-value assertions of the analyzer, its monitors
 and the threshold table's host port that had no row before. Row f532 is a
-later row for the discriminator's integrator checker. ``make
+later row for the discriminator's integrator checker, and rows f535 to f541
+are for the baseline checker's noise clear and the sync outcome assertions of
+the register and time base checkers. ``make
 checker-firing`` applies every row to its own copy of the tree and runs the
 row's test on Verilator and on the team simulator. A run counts as fired only
 when it fails and its log holds that assertion's message, and the target fails
@@ -736,8 +738,8 @@ address register. The row of that check (f369) therefore puts the fault into
 the processor's testbench, which drives the host port in the unit test, and
 sends an unknown address with each host access.
 
-The discriminator's checkers have 126 assertions. 119 were shown to fire on
-Verilator and 123 on the team simulator.
+The discriminator's checkers have 136 assertions. 126 were shown to fire on
+Verilator and 130 on the team simulator.
 
 .. list-table::
    :header-rows: 1
@@ -749,12 +751,17 @@ Verilator and 123 on the team simulator.
      - Fired on the team simulator
      - Tests
    * - ``slk_baseline_checker``
-     - 6
-     - 6
-     - 6
-     - ``top_basic``
+     - 7
+     - 7
+     - 7
+     - ``top_basic``, ``top_sync_status``
+   * - ``slk_channel_checker``
+     - 2
+     - 0
+     - 0
+     -
    * - ``slk_conditioner_checker``
-     - 10
+     - 11
      - 10
      - 10
      - ``top_basic``, ``top_overrange_stuck``, ``top_registers``
@@ -789,29 +796,29 @@ Verilator and 123 on the team simulator.
      - 1
      - ``merger``
    * - ``slk_registers_checker``
-     - 9
-     - 9
-     - 9
-     - ``top_registers``
+     - 14
+     - 14
+     - 14
+     - ``top_registers``, ``top_sync_status``
    * - ``slk_threshold_table_checker``
      - 10
      - 7
      - 10
      - ``processor``
    * - ``slk_timebase_checker``
-     - 6
-     - 6
-     - 6
-     - ``processor``
+     - 7
+     - 7
+     - 7
+     - ``processor``, ``top_sync_status``
    * - ``slk_trigger_checker``
      - 16
      - 16
      - 16
      - ``trigger``, ``top_switch_off_sweep``
    * - all
+     - 136
      - 126
-     - 119
-     - 123
+     - 130
      -
 
 The assertions below of the discriminator were not shown to fire on one
@@ -840,6 +847,11 @@ simulator or on both.
        merger can break. The channel field cannot exceed 15 at 16 channels, and
        in the whole block the event processor's checker tests the same time
        stamps first.
+   * - ``channel: off and idle for %0d clocks, yet mark %0d, trigger %0d, RAM
+       enables %b, strobes %b``, ``channel: still busy %0d clocks after it was
+       switched off``, ``conditioner: beat without an input sample``
+     - both, not in the table
+     - These assertions have no row yet.
 
 The analyzer's checkers have 117 assertions, and the monitors of its testbench
 have 15 (6 in ``slk_tb_analyzer_axis_monitor`` and 9 in
@@ -1014,6 +1026,52 @@ so their results are those of the older checkers. Row f532 was run later
 on its own and fires on both simulators in ``top_basic``, which took 7
 minutes with the two unmutated runs.
 
+Rows f535 to f541 were run later in one call with two copies at a time, and
+every one fires on both simulators in ``top_sync_status``. The call took
+under three minutes with the two unmutated runs. The other rows of the discriminator
+were not run again after the merger checker began to forget its order history
+at a sync load.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 36 56
+
+   * - Row
+     - Assertion
+     - Fault
+   * - f535
+     - ``baseline: noise clear outside a seed``
+     - The warm-up seed is dropped from ``two_seed_q``, so the noise clear of
+       an enable reaches an evaluated sample that is not a seed.
+   * - f536
+     - ``registers: SYNC_ARMED cleared without a sync result``
+     - The time base holds the arm for a single clock.
+   * - f537
+     - ``registers: sync result while the used arm still shows``
+     - The time base never uses the arm up.
+   * - f538
+     - ``registers: sync result not in STATUS in its strobe clock``
+     - STATUS shows ``SYNC_LOADED`` from the sticky bit alone.
+   * - f539
+     - ``registers: sync result not held after its strobe clock``
+     - The miss strobe sets the sticky ``SYNC_LOADED`` bit.
+   * - f540
+     - ``registers: sync result in STATUS without a strobe``
+     - STATUS takes the load strobe into ``SYNC_MISSED``.
+   * - f541
+     - ``time base: arm used up without a sync result``
+     - The miss strobe is also gated by ``idle``, which is low while RUN is 1.
+
+The register checker's first two sync rules watch the same nets as the time
+base checker's two arm rules, so a fault that fails one of them also fails
+the matching time base rule in the same clock. A fault of the register file
+cannot fail them, because the time base follows the arm strobe correctly.
+f536, f537 and f541 therefore fault the time base, and each fires both
+checkers. A fault that keeps a result out of STATUS in its strobe clock also
+fails the hold rule or the no-strobe rule a clock later. f538, f539 and f540
+each fire their own assertion first, and another rule of the group at a later
+clock or strobe.
+
 The committed RTL has changed under eight rows of the discriminator since
 they were written, and the table records ``line gone`` for them on both
 simulators. Followed through the history, the lines of f011, f012 and f108
@@ -1087,10 +1145,10 @@ f358 fires on both.
      - Fired on the team simulator
      - Line gone
    * - ``slk_baseline_checker``
-     - 6
-     - 6
-     - 2
-     - 2
+     - 7
+     - 7
+     - 3
+     - 3
      - 4
    * - ``slk_conditioner_checker``
      - 10
@@ -1135,10 +1193,10 @@ f358 fires on both.
      - 1
      - 0
    * - ``slk_registers_checker``
-     - 9
-     - 9
-     - 9
-     - 9
+     - 14
+     - 14
+     - 14
+     - 14
      - 0
    * - ``slk_threshold_table_checker``
      - 10
@@ -1147,10 +1205,10 @@ f358 fires on both.
      - 10
      - 0
    * - ``slk_timebase_checker``
-     - 6
-     - 6
-     - 6
-     - 6
+     - 7
+     - 7
+     - 7
+     - 7
      - 0
    * - ``slk_trigger_checker``
      - 16
@@ -1159,17 +1217,18 @@ f358 fires on both.
      - 15
      - 1
    * - all
-     - 123
-     - 124
-     - 109
-     - 113
+     - 130
+     - 131
+     - 116
+     - 120
      - 8
 
-The fired columns count assertions. Of the 123 assertions of the
-discriminator that have a row, 109 were shown to fire on Verilator and 113 on
-the team simulator with the current checkers, where 119 and 123 had fired
+The fired columns count assertions. Of the 130 assertions of the
+discriminator that have a row, 116 were shown to fire on Verilator and 120 on
+the team simulator in their latest runs, where 126 and 130 had fired
 before. The ten that no longer fire are the eight rows without a line and
-f007 and f016.
+f007 and f016. The six assertions without a row are listed with the earlier
+results above.
 
 The analyzer's and the gain engine's rows keep their earlier results in the
 table. Row counts, by the table as it stands:
@@ -1184,10 +1243,11 @@ table. Row counts, by the table as it stands:
      - Fired on the team simulator
      - Run on the current checkers
    * - discriminator
-     - 124
-     - 109
-     - 113
-     - all 124
+     - 131
+     - 116
+     - 120
+     - f535 to f541 (the others before the merger checker's change for a
+       sync load and the sync outcome assertions)
    * - analyzer
      - 130
      - 120

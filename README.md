@@ -304,7 +304,7 @@ Verification figures:
 | Mutants | 92 rows: 88 killed, 4 waived as equivalent with written reasons (m004, m034 in the discriminator, m060 in the analyzer, m071 in the gain engine) | `make mutants` |
 | Analyzer proofs at a small size | 4 properties proved by induction, 10 covers reached | `make formal` |
 | Gain engine proofs at 4 channels | 5 properties proved by k-induction of depth 16, 1 cover reached; each of 8 deliberate faults gives a counterexample | `make formal`, `make formal-gain-planted` |
-| Checker assertions of the discriminator shown to fire by a deliberate fault, every row run on the current checkers | 109 of 123 on Verilator, 113 of 123 on the team simulator (124 faults, 8 of them on lines the RTL has since changed) | `make checker-firing` |
+| Checker assertions of the discriminator shown to fire by a deliberate fault | 130 of 136 have a row; 116 fire on Verilator and 120 on the team simulator (131 faults, 8 of them on lines the RTL has since changed) | `make checker-firing` |
 | Checker assertions of the analyzer shown to fire by a deliberate fault, on the checkers before the sampled `rst_n` and `ENABLE` gating except f533 and f534 | 126 of 132 on the team simulator, 120 of 132 on Verilator (130 faults) | `make checker-firing` |
 | Checker assertions of the gain engine shown to fire by a deliberate fault, on the current checkers | 116 of 116 on the team simulator, 110 of 116 on Verilator (118 faults) | `make checker-firing` |
 | Directed cases of the discriminator on Icarus, through the netlist | 25 of 25 passed with the model check (the first 23 in three parts, `sync_run_fall` and `switch_off_sweep` alone, not in one call of the target) | `make test-icarus` |
