@@ -4570,13 +4570,17 @@ The README lists each known issue in one line. This section gives the detail.
   make variables after a firing row's test, and the following of a row's line
   through the history.
 
-* ``.ci/run`` took 40 minutes 31 seconds of wall time and 200 minutes of
-  processor time (186 user, 14 system) on 8 cores, with the filter included,
-  against aims of 30 minutes and 150 processor-minutes. The shared compiler
-  cache brought a mutant's build down to what its fault changed, but the
-  filter's judge mutants each run the judge unit test's 40,000 random records
-  on two seeds, 400 to 540 seconds apiece under the load of the run. Running
-  each of them against a shorter case that kills it is the next step.
+* ``.ci/run`` took 48 minutes 13 seconds of wall time and 260 minutes of
+  processor time (244 user, 16 system) on 8 cores shared with other runs,
+  against aims of 30 minutes and 150 processor-minutes. The run before the
+  sync, short-reset and gate-engine changes took 40 minutes 31 seconds and
+  200 processor-minutes. The shared compiler cache brought a mutant's build
+  down to what its fault changed, but the filter's judge mutants each run the
+  judge unit test's 40,000 random records on two seeds, 260 to 410 seconds
+  apiece under the load of the run, and the analyzer's history proof takes
+  about 20 minutes with eight prefetch entries per reader, against 3 to 5
+  with two. Running each judge mutant against a shorter case that kills it,
+  and proving the history at a smaller prefetch depth, are the next steps.
 
 * Verilator gives no expression coverage and no line points on continuous
   assignments, so the coverage figure does not cover them.
