@@ -299,7 +299,7 @@ Verification figures:
 
 | Figure | Result | Make target |
 | --- | --- | --- |
-| Line and branch coverage of the whole RTL, four blocks | 99.7 % lines (4,612 of 4,627), 99.4 % branches (2,231 of 2,245), every cover point of the test plan hit | `make coverage` |
+| Line and branch coverage of the whole RTL, four blocks | 99.7 % lines (4,612 of 4,627), 99.4 % branches (2,232 of 2,245), every cover point of the test plan hit | `make coverage` |
 | Line and branch coverage of the analyzer's RTL | 99.7 % lines, 99.6 % branches | `make coverage T='analyzer_%'` |
 | Line and branch coverage of the filter's RTL | 97.1 % lines (442 of 455), 95.8 % branches (158 of 165), every cover point of its chapter hit | `make coverage T='filter_%'` |
 | Line and branch coverage of the gain engine's RTL | 100 % lines (684), 100 % branches (230, one excluded), every cover point of its chapter hit | `make coverage` |
