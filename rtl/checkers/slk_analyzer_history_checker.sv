@@ -89,11 +89,13 @@ module slk_analyzer_history_checker
       slk_history_ptr_t written;
       slk_history_ptr_t reserved;
       slk_history_ptr_t unfetched;
+      logic [BUFFERED_W:0] held;
       logic pop;
 
       written = write_ptr - pop_ptr[reader];
       reserved = fetch_ptr[reader] - pop_ptr[reader];
       unfetched = write_ptr - fetch_ptr[reader];
+      held = {1'b0, buffered[reader]} + (BUFFERED_W + 1)'(returning[reader]);
       pop = read_valid[reader] && read_ready[reader];
       any_full = any_full || written >= HISTORY_PTR_W'(DEPTH);
 
@@ -101,16 +103,11 @@ module slk_analyzer_history_checker
       overwrite_risk[reader] = written > HISTORY_PTR_W'(DEPTH);
       overwrite[reader] = write && written >= HISTORY_PTR_W'(DEPTH);
       backlog_wrong[reader] = backlog[reader] != written;
-      overflow[reader] = {1'b0, buffered[reader]} + (BUFFERED_W + 1)'(returning[reader])
-          > (BUFFERED_W + 1)'(PREFETCH_DEPTH)
+      overflow[reader] = held > (BUFFERED_W + 1)'(PREFETCH_DEPTH)
           || reserved != HISTORY_PTR_W'(buffered[reader]) + HISTORY_PTR_W'(returning[reader]);
-      grant_wrong[reader] = grant[reader] && (write || unfetched == '0
-          || {1'b0, buffered[reader]} + (BUFFERED_W + 1)'(returning[reader])
-          >= (BUFFERED_W + 1)'(PREFETCH_DEPTH));
+      waiting[reader] = unfetched != '0 && held < (BUFFERED_W + 1)'(PREFETCH_DEPTH);
+      grant_wrong[reader] = grant[reader] && (write || !waiting[reader]);
       slots_wrong[reader] = tail[reader] != head[reader] + SLOT_W'(buffered[reader]);
-      waiting[reader] = unfetched != '0
-          && {1'b0, buffered[reader]} + (BUFFERED_W + 1)'(returning[reader])
-          < (BUFFERED_W + 1)'(PREFETCH_DEPTH);
       unwritten[reader] = pop && pops_q[reader] >= writes_q;
       out_of_order[reader] = pop && read_index[reader] != pops_q[reader][HISTORY_PTR_W-1:0];
       entry_wrong[reader] = pop && read_entry[reader] != shadow[read_index[reader][ADDRESS_W:0]];

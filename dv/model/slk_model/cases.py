@@ -1331,6 +1331,7 @@ def case_switch_off_sweep(seed):
     case.meta["enable_changes"] = masks
     return case
 
+
 def case_short_reset(seed):
     length = 12000
     case = Case("short_reset", length, seed)
