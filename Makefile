@@ -485,14 +485,16 @@ pnr-gate-gain-reset: $(GAIN_GATE_NETLIST)
 	grep -q '^PASS' $$dir/run.log && ! grep -Eq '^(FAIL|ERROR)' $$dir/run.log || status=1; \
 	mark $$status $$start $(GATE_DIR)/status/gain_reset
 
-# One short gain engine case on the netlist, with the port monitors and the model check
+# One short gain engine case on the netlist, with the port monitors and the model check. The cover
+# points stay out, because they bind to internal signals of the RTL that the netlist does not have.
+GAIN_GATE_MONITORS := $(filter-out %_cover.sv %_cover_bind.sv,$(call list_files,dv/gain/slk_tb_gain_monitors.f))
 pnr-gate-gain-top: $(GATE_DIR)/slk_gain_top_netlist.v $(GAIN_CASES)/$(GAIN_GATE_CASE)/cmds.txt
 	@$(STEP_MARK); run=gain_$(GAIN_GATE_CASE); dir=$(GATE_DIR)/$$run; rm -rf $$dir; \
 	mkdir -p $$dir $(GATE_DIR)/status; \
 	echo "pnr: gain engine gate-level case $(GAIN_GATE_CASE)"; start=$$(date +%s); status=0; \
 	$(call SIM_TEAM_RUN,slk_tb_gain_top,$(GATE_SIM_OPTIONS) $(CELL_MODELS) \
 	  $(GATE_DIR)/slk_gain_top_netlist.v dv/gain/slk_tb_gain_netlist.sv -f dv/gain/slk_tb_gain_top.f \
-	  -f dv/gain/slk_tb_gain_monitors.f,1, \
+	  $(GAIN_GATE_MONITORS),1, \
 	  +case=$(GAIN_CASES)/$(GAIN_GATE_CASE) +out=$$dir +max_clocks=$(GAIN_GATE_CASE_CLOCKS),,$(GATE_DIR)/gain_cache) \
 	  > $$dir/run.log 2>&1 || status=$$?; \
 	grep -E '^(PASS|FAIL|ERROR)' $$dir/run.log || true; \
