@@ -115,7 +115,7 @@ system_correlated_PRE := $(ANALYZER_CASES)/$(SYSTEM_CASE)/cmds.txt
 system_correlated_ARGS := +case=$(ANALYZER_CASES)/$(SYSTEM_CASE) +out=$$$$dir +max_clocks=100000
 
 # Case files from the Python model
-$(ANALYZER_CASES)/%/cmds.txt: $(ANALYZER_MODEL_FILES)
+$(ANALYZER_CASES)/%/cmds.txt: $(ANALYZER_MODEL_FILES) | $(TOP_VENV_READY)
 	@echo "case: analyzer $*"
 	@rm -rf $(@D) && mkdir -p $(@D)
 	@cd dv/model && $(TOP_PYTHON) -m slk_model.analyzer.cases $* $(CURDIR)/$(@D) \

@@ -94,7 +94,7 @@ $(foreach entry,$(FILTER_DIRECTED),$(eval $(call filter_test,$(call top_field,$(
 $(foreach entry,$(FILTER_NARROW),$(eval $(call filter_narrow_test,$(call top_field,$(entry),1),$(call top_field,$(entry),2),$(call top_field,$(entry),3))))
 
 # Case files from the Python model
-$(FILTER_CASES)/%/cmds.txt: $(FILTER_MODEL_FILES)
+$(FILTER_CASES)/%/cmds.txt: $(FILTER_MODEL_FILES) | $(TOP_VENV_READY)
 	@echo "case: filter $*"
 	@rm -rf $(@D) && mkdir -p $(@D)
 	@cd dv/model && $(TOP_PYTHON) -m slk_model.filter.cases $* $(CURDIR)/$(@D) \

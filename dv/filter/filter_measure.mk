@@ -61,14 +61,14 @@ system_filter_PRE := $(FILTER_SYSTEM_CASE)/cmds.txt
 system_filter_ARGS := +case=$(FILTER_SYSTEM_CASE) +out=$$$$dir +max_clocks=300000
 
 # Case files of the measured runs and of the system test
-$(FILTER_MEASURE_CASES)/%/cmds.txt: $(FILTER_MODEL_FILES)
+$(FILTER_MEASURE_CASES)/%/cmds.txt: $(FILTER_MODEL_FILES) | $(TOP_VENV_READY)
 	@echo "case: filter measure $*"
 	@rm -rf $(@D) && mkdir -p $(@D)
 	@cd dv/model && $(TOP_PYTHON) -m slk_model.filter.measure case $* $(CURDIR)/$(@D) \
 	  > $(CURDIR)/$(@D)/cases.log 2>&1 || { cat $(CURDIR)/$(@D)/cases.log; rm -f $@; exit 1; }
 	@cat $(@D)/cases.log
 
-$(FILTER_SYSTEM_CASE)/cmds.txt: $(FILTER_MODEL_FILES)
+$(FILTER_SYSTEM_CASE)/cmds.txt: $(FILTER_MODEL_FILES) | $(TOP_VENV_READY)
 	@echo "case: filter system"
 	@rm -rf $(@D) && mkdir -p $(@D)
 	@cd dv/model && $(TOP_PYTHON) -m slk_model.filter.system case $(CURDIR)/$(@D) \

@@ -78,7 +78,7 @@ endef
 $(foreach entry,$(GAIN_DIRECTED),$(eval $(call gain_test,$(call top_field,$(entry),1),$(call top_field,$(entry),2))))
 
 # Case files from the Python model
-$(GAIN_CASES)/%/cmds.txt: $(GAIN_MODEL_FILES)
+$(GAIN_CASES)/%/cmds.txt: $(GAIN_MODEL_FILES) | $(TOP_VENV_READY)
 	@echo "case: gain $*"
 	@rm -rf $(@D) && mkdir -p $(@D)
 	@cd dv/model && $(TOP_PYTHON) -m slk_model.gain.cases $* $(CURDIR)/$(@D) 2>&1 | tee $(CURDIR)/$(@D)/cases.log

@@ -11,7 +11,7 @@ GAIN_DIRECTED += $(GAIN_COVER_DIRECTED)
 # Case files from the coverage cases' generator
 GAIN_COVER_CASE_FILES := $(foreach entry,$(GAIN_COVER_DIRECTED),$(GAIN_CASES)/$(firstword $(subst :, ,$(entry)))/cmds.txt)
 
-$(GAIN_COVER_CASE_FILES): $(GAIN_CASES)/%/cmds.txt: $(GAIN_MODEL_FILES)
+$(GAIN_COVER_CASE_FILES): $(GAIN_CASES)/%/cmds.txt: $(GAIN_MODEL_FILES) | $(TOP_VENV_READY)
 	@echo "case: gain $*"
 	@rm -rf $(@D) && mkdir -p $(@D)
 	@cd dv/model && $(TOP_PYTHON) -m slk_model.gain.cases_cover $* $(CURDIR)/$(@D) > $(CURDIR)/$(@D)/cases.log 2>&1 \

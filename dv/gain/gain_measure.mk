@@ -46,7 +46,7 @@ $(foreach entry,$(GAIN_MEASURED),$(eval $(call gain_measure_test,$(call top_fiel
 define gain_seeded_test
 $(call gain_measure_test,$(1)_$(3),$(2),$(3),SLK_TB_AXIS_BEATS=$(GAIN_SEEDED_BEATS))
 
-$(GAIN_MEASURE_CASES)/$(1)_$(3)/cmds.txt: $(GAIN_MODEL_FILES)
+$(GAIN_MEASURE_CASES)/$(1)_$(3)/cmds.txt: $(GAIN_MODEL_FILES) | $(TOP_VENV_READY)
 	@echo "case: gain measure $(1) seed $(3)"
 	@rm -rf $$(@D) && mkdir -p $$(@D)
 	@cd dv/model && $(TOP_PYTHON) -m slk_model.gain.generator $(1) $(CURDIR)/$$(@D) --seed $(3) 2>&1 \
@@ -126,12 +126,12 @@ system_gain_PRE := $(GAIN_SYSTEM_CASE)/cmds.txt
 system_gain_ARGS := +case=$(GAIN_SYSTEM_CASE) +out=$$$$dir +max_clocks=400000
 
 # Case files from the closed-loop generator
-$(GAIN_MEASURE_CASES)/%/cmds.txt: $(GAIN_MODEL_FILES)
+$(GAIN_MEASURE_CASES)/%/cmds.txt: $(GAIN_MODEL_FILES) | $(TOP_VENV_READY)
 	@echo "case: gain measure $*"
 	@rm -rf $(@D) && mkdir -p $(@D)
 	@cd dv/model && $(TOP_PYTHON) -m slk_model.gain.generator $* $(CURDIR)/$(@D) 2>&1 | tee $(CURDIR)/$(@D)/cases.log
 
-$(GAIN_SYSTEM_CASE)/cmds.txt: $(GAIN_MODEL_FILES) $(TOP_MODEL_FILES)
+$(GAIN_SYSTEM_CASE)/cmds.txt: $(GAIN_MODEL_FILES) $(TOP_MODEL_FILES) | $(TOP_VENV_READY)
 	@echo "case: gain system"
 	@rm -rf $(@D) && mkdir -p $(@D)
 	@cd dv/model && $(TOP_PYTHON) -m slk_model.gain.system case $(CURDIR)/$(@D) 2>&1 | tee $(CURDIR)/$(@D)/cases.log

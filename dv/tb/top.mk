@@ -1,7 +1,9 @@
 # Top-level tests of the whole block
 
 TOP_CASES := $(BUILD)/top/cases
-TOP_PYTHON := $(CURDIR)/build/venv/bin/python
+TOP_VENV := $(CURDIR)/build/venv
+TOP_PYTHON := $(TOP_VENV)/bin/python
+TOP_VENV_READY := $(TOP_VENV)/ready
 TOP_MODEL_FILES := $(wildcard dv/model/slk_model/*.py) $(wildcard dv/tests/cases/*)
 TOP_NETLIST := $(BUILD)/top/icarus/slk_top_netlist.v
 TOP_MACROS := fakeram7_256x32 fakeregfile_128x64
@@ -95,8 +97,21 @@ ICARUS_TESTS :=
 TOP_NETLIST_IMAGE := $(BUILD)/top/icarus/sim.vvp
 $(foreach entry,$(TOP_DIRECTED),$(eval $(call top_netlist_test,$(call top_field,$(entry),1),$(call top_field,$(entry),4))))
 
+# The model's Python environment, NumPy and SciPy in build/venv, made on first use. An
+# environment that already imports both is kept as it is, and the stamp is written only once
+# both import, so a failed install is tried again.
+$(TOP_VENV_READY):
+	@echo "venv: NumPy and SciPy in $(TOP_VENV)"
+	@test -x $(TOP_PYTHON) || python3 -m venv $(TOP_VENV)
+	@$(TOP_PYTHON) -c 'import numpy, scipy' 2>/dev/null || $(TOP_PYTHON) -m pip install -q numpy scipy
+	@$(TOP_PYTHON) -c 'import numpy, scipy'
+	@touch $@
+
+venv: $(TOP_VENV_READY)
+.PHONY: venv
+
 # Case files from the Python model
-$(TOP_CASES)/%/cmds.txt: $(TOP_MODEL_FILES)
+$(TOP_CASES)/%/cmds.txt: $(TOP_MODEL_FILES) | $(TOP_VENV_READY)
 	@echo "case: $*"
 	@rm -rf $(@D) && mkdir -p $(@D)
 	@cd dv/model && $(TOP_PYTHON) -m slk_model.cases $* $(CURDIR)/$(@D) 2>&1 | tee $(CURDIR)/$(@D)/cases.log
