@@ -325,6 +325,8 @@ PNR_UNITS := slk_channel_layout slk_event_processor_layout slk_merger_layout slk
 PNR_LISTS := $(DESIGN_LIST) syn/layout/slk_layout.f
 PNR_SOURCES := $(MODEL_FILES) $(DESIGN_FILES) $(call list_sources,syn/layout/slk_layout.f)
 PNR_CONFIG := syn/layout/config.mk
+# The stated clock, 500 MHz: a layout timed at any other period fails its summary
+PNR_PERIOD_PS := 2000
 PNR_THREADS := $(SYNTH_THREADS)
 slk_channel_layout_MACROS := fakeram7_256x32:2
 slk_event_processor_layout_MACROS := fakeram7_256x32:4
@@ -381,7 +383,7 @@ pnr-$(1):
 	    || status=$$$$?; \
 	  mark $$$$status $$$$start $$$$dir/status/equivalence; \
 	fi
-	@python3 scripts/pnr_summary.py --build $(BUILD) --unit $(1) --out $(BUILD)/pnr/$(1)/summary.txt
+	@python3 scripts/pnr_summary.py --build $(BUILD) --period $(PNR_PERIOD_PS) --unit $(1) --out $(BUILD)/pnr/$(1)/summary.txt
 
 .PHONY: pnr-$(1)
 endef
@@ -556,7 +558,7 @@ pnr-gate-filter: synth-slk_filter_top
 pnr: $(addprefix pnr-,$(PNR_UNITS) $(ANALYZER_TOPS) $(GAIN_TOPS) $(FILTER_TOPS)) pnr-gate \
 	$(if $(ANALYZER_TOPS),pnr-gate-analyzer) $(if $(GAIN_TOPS),pnr-gate-gain) $(if $(FILTER_TOPS),pnr-gate-filter)
 	@mkdir -p $(BUILD)/pnr
-	@python3 scripts/pnr_summary.py --build $(BUILD) \
+	@python3 scripts/pnr_summary.py --build $(BUILD) --period $(PNR_PERIOD_PS) \
 	  $(addprefix --unit ,$(PNR_UNITS) $(ANALYZER_TOPS) $(GAIN_TOPS) $(FILTER_TOPS)) \
 	  --gate-run reset --gate-run top_$(GATE_CASE) \
 	  $(if $(ANALYZER_TOPS),--gate-run analyzer_reset --gate-run analyzer_$(ANALYZER_GATE_CASE)) \

@@ -12,6 +12,8 @@ CHECKS = ("setup", "hold")
 TIMING = re.compile(r"^timing (\S+) (setup|hold) ends (\d+) worst (\S+) tns (-?[\d.]+)$")
 NETS = re.compile(r"^nets (\d+) unrouted (\d+)$")
 CELLS = re.compile(r"^cells (\d+) macros (\d+) area ([\d.]+) core ([\d.]+) utilization ([\d.]+)$")
+CLOCK = re.compile(r"^clock (\S+) period ([\d.]+)$")
+FAULTS = re.compile(r"^constraint_faults (\d+)$")
 STEPS = ("synth", "layout", "equivalence")
 
 
@@ -36,7 +38,7 @@ def read_status(folder, step):
 
 def read_signoff(path):
     text = read_text(path)
-    figures = {"timing": {}}
+    figures = {"timing": {}, "clocks": {}, "fault_lines": []}
     for line in text.splitlines():
         match = TIMING.match(line)
         if match:
@@ -54,12 +56,23 @@ def read_signoff(path):
             figures["area"], figures["core"] = float(match.group(3)), float(match.group(4))
             figures["utilization"] = float(match.group(5))
             continue
+        match = CLOCK.match(line)
+        if match:
+            figures["clocks"][match.group(1)] = float(match.group(2))
+            continue
+        match = FAULTS.match(line)
+        if match:
+            figures["faults"] = int(match.group(1))
+            continue
+        if line.startswith("constraint_fault "):
+            figures["fault_lines"].append(line.split(" ", 1)[1])
+            continue
         if line.startswith("unrouted_net "):
             continue
         raise Missing(f"unparsed line in {path}: {line}")
-    for key in ("nets", "cells"):
+    for key, word in (("nets", "nets"), ("cells", "cells"), ("faults", "constraint_faults")):
         if key not in figures:
-            raise Missing(f"no {key} line in {path}")
+            raise Missing(f"no {word} line in {path}")
     return figures
 
 
@@ -71,7 +84,7 @@ def read_drc(path):
     return int(metrics[key])
 
 
-def unit_summary(build, unit):
+def unit_summary(build, unit, period):
     folder = build / "pnr" / unit
     failures = []
     row = {"unit": unit}
@@ -87,6 +100,10 @@ def unit_summary(build, unit):
         row.update(signoff)
         if signoff["nets"] == 0 or signoff["unrouted"] != 0:
             failures.append(f"{unit}: {signoff['unrouted']} of {signoff['nets']} nets unrouted")
+        if list(signoff["clocks"].values()) != [period]:
+            failures.append(f"{unit}: clocks {signoff['clocks']}, not one clock of the stated {period:.1f} ps")
+        if signoff["faults"] != 0 or signoff["fault_lines"]:
+            failures.append(f"{unit}: {signoff['faults']} constraint faults: " + "; ".join(signoff["fault_lines"]))
         for corner in CORNERS:
             for check in CHECKS:
                 if (corner, check) not in signoff["timing"]:
@@ -138,13 +155,14 @@ def main():
     parser.add_argument("--build", type=Path, default=Path("build"))
     parser.add_argument("--unit", action="append", default=[])
     parser.add_argument("--gate-run", action="append", default=[], help="a gate-level run to include")
+    parser.add_argument("--period", type=float, required=True, help="the stated clock period in ps")
     parser.add_argument("--out", type=Path)
     args = parser.parse_args()
 
     rows = []
     failures = []
     for unit in args.unit:
-        row, unit_failures = unit_summary(args.build, unit)
+        row, unit_failures = unit_summary(args.build, unit, args.period)
         rows.append(row)
         failures += unit_failures
     lines = ["Times in ps, areas in um2; timing after routing and extraction"] + format_rows(rows)

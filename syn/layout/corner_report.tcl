@@ -41,6 +41,32 @@ foreach corner $::env(CORNERS) {
 }
 file delete $scratch
 
+# Give the period of every clock, which the summary compares with the stated clock
+foreach clock [all_clocks] {
+  puts $figures [format "clock %s period %.1f" [get_name $clock] [get_property $clock period]]
+}
+
+# List the constraint faults: a port without its minimum or maximum delay, an unclocked
+# register, an endpoint no path constrains, a loop or a clock defined twice. Any of them leaves
+# a path out of the slack figures above, so the summary fails on each. The check prints one
+# line per fault with the names indented below it; any other line counts as a fault too.
+set scratch [file join $::env(REPORTS_DIR) 6_signoff_setup.tmp]
+check_setup -verbose > $scratch
+set channel [open $scratch r]
+set warnings {}
+foreach line [split [read $channel] "\n"] {
+  if {[string trim $line] ne "" && ![string match "  *" $line]} {
+    lappend warnings $line
+  }
+}
+close $channel
+file copy -force $scratch [file join $::env(REPORTS_DIR) 6_signoff_constraints.rpt]
+file delete $scratch
+puts $figures "constraint_faults [llength $warnings]"
+foreach line $warnings {
+  puts $figures "constraint_fault $line"
+}
+
 # Count the signal nets without wires
 set block [ord::get_db_block]
 set nets 0
