@@ -289,6 +289,8 @@ SYNTH_LIBS := $(CELL_LIBS) $(foreach macro,$(MACRO_CELLS),$(ASAP7)/lib/NLDM/$(ma
 SYNTH_LEFS := $(ASAP7)/lef/asap7_tech_1x_201209.lef $(ASAP7)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
 	$(foreach macro,$(MACRO_CELLS),$(ASAP7)/lef/$(macro).lef)
 SYNTH_CONSTRAINTS := syn/constraints.sdc syn/unplaced.sdc
+# The stated clock, 500 MHz: synthesis or a layout timed at any other period fails its check
+CLOCK_PERIOD_PS := 2000
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_THREADS := $(shell nproc)
 slk_top_PARAMS := NUM_CHANNELS=16
@@ -309,7 +311,7 @@ synth-$(1):
 	@rm -rf $(BUILD)/synth/$(1) && mkdir -p $(BUILD)/synth/$(1)
 	@$(call SYNTH_RUN,$(1),$(call synth_list,$(1)),$(SYNTH_LIBS),$(SYNTH_LEFS),$(SYNTH_CONSTRAINTS),$($(1)_PARAMS),$(SYNTH_DONT_USE),$(BUILD)/synth/$(1),$(SYNTH_THREADS)) \
 	  > $(BUILD)/synth/$(1)/synth.log 2>&1 || { tail -20 $(BUILD)/synth/$(1)/synth.log; echo "FAIL synth $(1)"; exit 1; }
-	@$(call SYNTH_CHECK,$(1),$(BUILD)/synth/$(1),$(BUILD)/synth/$(1)/synth.log,$($(1)_MACROS))
+	@$(call SYNTH_CHECK,$(1),$(BUILD)/synth/$(1),$(BUILD)/synth/$(1)/synth.log,$($(1)_MACROS),$(CLOCK_PERIOD_PS))
 
 .PHONY: synth-$(1)
 endef
@@ -325,8 +327,6 @@ PNR_UNITS := slk_channel_layout slk_event_processor_layout slk_merger_layout slk
 PNR_LISTS := $(DESIGN_LIST) syn/layout/slk_layout.f
 PNR_SOURCES := $(MODEL_FILES) $(DESIGN_FILES) $(call list_sources,syn/layout/slk_layout.f)
 PNR_CONFIG := syn/layout/config.mk
-# The stated clock, 500 MHz: a layout timed at any other period fails its summary
-PNR_PERIOD_PS := 2000
 PNR_THREADS := $(SYNTH_THREADS)
 slk_channel_layout_MACROS := fakeram7_256x32:2
 slk_event_processor_layout_MACROS := fakeram7_256x32:4
@@ -368,7 +368,7 @@ pnr-$(1):
 	echo "pnr: $(1) synthesis"; start=$$$$(date +%s); status=0; \
 	{ $(call SYNTH_RUN,$(1),$(call pnr_lists,$(1)),$(SYNTH_LIBS),$(SYNTH_LEFS),$(SYNTH_CONSTRAINTS),$($(1)_PARAMS),$(SYNTH_DONT_USE),$$$$dir/synth,$(PNR_THREADS)) \
 	  $(call SYNTH_STAGES,$$$$dir/synth/stages) > $$$$dir/synth/synth.log 2>&1 \
-	  && $(call SYNTH_CHECK,$(1),$$$$dir/synth,$$$$dir/synth/synth.log,$($(1)_MACROS)); } || status=$$$$?; \
+	  && $(call SYNTH_CHECK,$(1),$$$$dir/synth,$$$$dir/synth/synth.log,$($(1)_MACROS),$(CLOCK_PERIOD_PS)); } || status=$$$$?; \
 	mark $$$$status $$$$start $$$$dir/status/synth; \
 	if [ $$$$status -eq 0 ]; then \
 	  echo "pnr: $(1) layout"; start=$$$$(date +%s); \
@@ -383,7 +383,7 @@ pnr-$(1):
 	    || status=$$$$?; \
 	  mark $$$$status $$$$start $$$$dir/status/equivalence; \
 	fi
-	@python3 scripts/pnr_summary.py --build $(BUILD) --period $(PNR_PERIOD_PS) --unit $(1) --out $(BUILD)/pnr/$(1)/summary.txt
+	@python3 scripts/pnr_summary.py --build $(BUILD) --period $(CLOCK_PERIOD_PS) --unit $(1) --out $(BUILD)/pnr/$(1)/summary.txt
 
 .PHONY: pnr-$(1)
 endef
@@ -558,7 +558,7 @@ pnr-gate-filter: synth-slk_filter_top
 pnr: $(addprefix pnr-,$(PNR_UNITS) $(ANALYZER_TOPS) $(GAIN_TOPS) $(FILTER_TOPS)) pnr-gate \
 	$(if $(ANALYZER_TOPS),pnr-gate-analyzer) $(if $(GAIN_TOPS),pnr-gate-gain) $(if $(FILTER_TOPS),pnr-gate-filter)
 	@mkdir -p $(BUILD)/pnr
-	@python3 scripts/pnr_summary.py --build $(BUILD) --period $(PNR_PERIOD_PS) \
+	@python3 scripts/pnr_summary.py --build $(BUILD) --period $(CLOCK_PERIOD_PS) \
 	  $(addprefix --unit ,$(PNR_UNITS) $(ANALYZER_TOPS) $(GAIN_TOPS) $(FILTER_TOPS)) \
 	  --gate-run reset --gate-run top_$(GATE_CASE) \
 	  $(if $(ANALYZER_TOPS),--gate-run analyzer_reset --gate-run analyzer_$(ANALYZER_GATE_CASE)) \
