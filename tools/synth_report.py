@@ -109,6 +109,7 @@ def main():
     parser.add_argument("--top", required=True)
     parser.add_argument("--macro", action="append", default=[],
                         help="expected macro count as cell:count")
+    parser.add_argument("--period", type=int, required=True, help="the stated clock period in ps")
     args = parser.parse_args()
 
     failures = []
@@ -158,6 +159,8 @@ def main():
     lines.append(f"tns_ideal_ps {ideal_tns}")
     if figures["latest"]:
         lines.append(f"latest_path {figures['latest'][0]} -> {figures['latest'][1]}")
+    if figures["period"] != args.period:
+        failures.append(f"the clock is {figures['period']} ps, not the stated {args.period} ps")
     if figures["out_of_reach"]:
         lines.append("clock_relaxed yes (the whole clock was relaxed for one far path)")
         failures.append("the clock was out of reach and was relaxed as a whole")

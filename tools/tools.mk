@@ -29,8 +29,8 @@ SYNTH_RUN = gatesyn tools/synth.tcl -top $(1) -out $(8) -threads $(9) $(addprefi
 	$(foreach pattern,$(7),-dont_use '$(pattern)')
 
 # Check the synthesis reports and print the figures
-# $(1) top, $(2) output folder, $(3) log, $(4) expected macros as cell:count
-SYNTH_CHECK = python3 tools/synth_report.py --top $(1) --dir $(2) --log $(3) $(addprefix --macro ,$(4))
+# $(1) top, $(2) output folder, $(3) log, $(4) expected macros as cell:count, $(5) stated period in ps
+SYNTH_CHECK = python3 tools/synth_report.py --top $(1) --dir $(2) --log $(3) $(addprefix --macro ,$(4)) --period $(5)
 
 # Write the inner stages of synthesis for the equivalence checker
 # $(1) folder, added behind SYNTH_RUN
