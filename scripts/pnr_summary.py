@@ -14,6 +14,7 @@ NETS = re.compile(r"^nets (\d+) unrouted (\d+)$")
 CELLS = re.compile(r"^cells (\d+) macros (\d+) area ([\d.]+) core ([\d.]+) utilization ([\d.]+)$")
 CLOCK = re.compile(r"^clock (\S+) period ([\d.]+)$")
 FAULTS = re.compile(r"^constraint_faults (\d+)$")
+PARASITICS = re.compile(r"^parasitics unannotated (\d+) partial (\d+)$")
 STEPS = ("synth", "layout", "equivalence")
 
 
@@ -64,24 +65,31 @@ def read_signoff(path):
         if match:
             figures["faults"] = int(match.group(1))
             continue
+        match = PARASITICS.match(line)
+        if match:
+            figures["unannotated"] = int(match.group(1)) + int(match.group(2))
+            continue
         if line.startswith("constraint_fault "):
             figures["fault_lines"].append(line.split(" ", 1)[1])
             continue
         if line.startswith("unrouted_net "):
             continue
         raise Missing(f"unparsed line in {path}: {line}")
-    for key, word in (("nets", "nets"), ("cells", "cells"), ("faults", "constraint_faults")):
+    for key, word in (("nets", "nets"), ("cells", "cells"), ("faults", "constraint_faults"),
+                      ("unannotated", "parasitics")):
         if key not in figures:
             raise Missing(f"no {word} line in {path}")
     return figures
 
 
 def read_drc(path):
+    # Every final count of the router, not those of its inner iterations
     metrics = json.loads(read_text(path))
     key = "detailedroute__route__drc_errors"
     if key not in metrics:
         raise Missing(f"no {key} in {path}")
-    return int(metrics[key])
+    return sum(int(value) for name, value in metrics.items()
+               if name.startswith(key) and "__iter:" not in name)
 
 
 def unit_summary(build, unit, period):
@@ -102,6 +110,12 @@ def unit_summary(build, unit, period):
             failures.append(f"{unit}: {signoff['unrouted']} of {signoff['nets']} nets unrouted")
         if list(signoff["clocks"].values()) != [period]:
             failures.append(f"{unit}: clocks {signoff['clocks']}, not one clock of the stated {period:.1f} ps")
+        if signoff["unannotated"] != 0:
+            failures.append(f"{unit}: {signoff['unannotated']} drivers without extracted parasitics")
+        spef = flow / "results" / "asap7" / unit / "base" / "6_final.spef"
+        odb = flow / "results" / "asap7" / unit / "base" / "6_final.odb"
+        if not spef.is_file() or not odb.is_file() or spef.stat().st_mtime < odb.stat().st_mtime:
+            failures.append(f"{unit}: no extraction of the final layout ({spef})")
         if signoff["faults"] != 0 or signoff["fault_lines"]:
             failures.append(f"{unit}: {signoff['faults']} constraint faults: " + "; ".join(signoff["fault_lines"]))
         for corner in CORNERS:

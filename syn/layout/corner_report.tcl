@@ -41,6 +41,20 @@ foreach corner $::env(CORNERS) {
 }
 file delete $scratch
 
+# Count the drivers without extracted parasitics, which would leave the figures above on
+# estimated wires or none
+set scratch [file join $::env(REPORTS_DIR) 6_signoff_parasitics.tmp]
+report_parasitic_annotation > $scratch
+set channel [open $scratch r]
+set annotation [read $channel]
+close $channel
+file delete $scratch
+if {![regexp {Found (\d+) unannotated drivers} $annotation -> unannotated]
+    || ![regexp {Found (\d+) partially unannotated drivers} $annotation -> partial]} {
+  error "corner_report.tcl: no driver counts in the parasitic annotation report"
+}
+puts $figures "parasitics unannotated $unannotated partial $partial"
+
 # Give the period of every clock, which the summary compares with the stated clock
 foreach clock [all_clocks] {
   puts $figures [format "clock %s period %.1f" [get_name $clock] [get_property $clock period]]
