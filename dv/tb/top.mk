@@ -97,13 +97,15 @@ ICARUS_TESTS :=
 TOP_NETLIST_IMAGE := $(BUILD)/top/icarus/sim.vvp
 $(foreach entry,$(TOP_DIRECTED),$(eval $(call top_netlist_test,$(call top_field,$(entry),1),$(call top_field,$(entry),4))))
 
-# The model's Python environment, NumPy and SciPy in build/venv, made on first use. An
-# environment that already imports both is kept as it is, and the stamp is written only once
-# both import, so a failed install is tried again.
+# The model's Python environment, NumPy and SciPy at the versions of dv/model/requirements.txt
+# in build/venv, made on first use; the install needs the package index. An environment that
+# already imports both is kept as it is, and the stamp is written only once both import, so a
+# failed install is tried again.
 $(TOP_VENV_READY):
 	@echo "venv: NumPy and SciPy in $(TOP_VENV)"
 	@test -x $(TOP_PYTHON) || python3 -m venv $(TOP_VENV)
-	@$(TOP_PYTHON) -c 'import numpy, scipy' 2>/dev/null || $(TOP_PYTHON) -m pip install -q numpy scipy
+	@$(TOP_PYTHON) -c 'import numpy, scipy' 2>/dev/null \
+	  || $(TOP_PYTHON) -m pip install -q -r dv/model/requirements.txt
 	@$(TOP_PYTHON) -c 'import numpy, scipy'
 	@touch $@
 
