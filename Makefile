@@ -328,6 +328,9 @@ PNR_LISTS := $(DESIGN_LIST) syn/layout/slk_layout.f
 PNR_SOURCES := $(MODEL_FILES) $(DESIGN_FILES) $(call list_sources,syn/layout/slk_layout.f)
 PNR_CONFIG := syn/layout/config.mk
 PNR_THREADS := $(SYNTH_THREADS)
+# The one timing exception a layout may carry, as the constraint writer gives it back; its
+# reason stands beside it in the constraints
+PNR_EXCEPTIONS := --exception 'set_false_path -from [get_ports {sync_in}]'
 slk_channel_layout_MACROS := fakeram7_256x32:2
 slk_event_processor_layout_MACROS := fakeram7_256x32:4
 slk_merger_layout_MACROS := fakeregfile_128x64:4
@@ -383,7 +386,7 @@ pnr-$(1):
 	    || status=$$$$?; \
 	  mark $$$$status $$$$start $$$$dir/status/equivalence; \
 	fi
-	@python3 scripts/pnr_summary.py --build $(BUILD) --period $(CLOCK_PERIOD_PS) --unit $(1) --out $(BUILD)/pnr/$(1)/summary.txt
+	@python3 scripts/pnr_summary.py --build $(BUILD) --period $(CLOCK_PERIOD_PS) $(PNR_EXCEPTIONS) --unit $(1) --out $(BUILD)/pnr/$(1)/summary.txt
 
 .PHONY: pnr-$(1)
 endef
@@ -558,7 +561,7 @@ pnr-gate-filter: synth-slk_filter_top
 pnr: $(addprefix pnr-,$(PNR_UNITS) $(ANALYZER_TOPS) $(GAIN_TOPS) $(FILTER_TOPS)) pnr-gate \
 	$(if $(ANALYZER_TOPS),pnr-gate-analyzer) $(if $(GAIN_TOPS),pnr-gate-gain) $(if $(FILTER_TOPS),pnr-gate-filter)
 	@mkdir -p $(BUILD)/pnr
-	@python3 scripts/pnr_summary.py --build $(BUILD) --period $(CLOCK_PERIOD_PS) \
+	@python3 scripts/pnr_summary.py --build $(BUILD) --period $(CLOCK_PERIOD_PS) $(PNR_EXCEPTIONS) \
 	  $(addprefix --unit ,$(PNR_UNITS) $(ANALYZER_TOPS) $(GAIN_TOPS) $(FILTER_TOPS)) \
 	  --gate-run reset --gate-run top_$(GATE_CASE) \
 	  $(if $(ANALYZER_TOPS),--gate-run analyzer_reset --gate-run analyzer_$(ANALYZER_GATE_CASE)) \

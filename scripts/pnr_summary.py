@@ -15,6 +15,10 @@ CELLS = re.compile(r"^cells (\d+) macros (\d+) area ([\d.]+) core ([\d.]+) utili
 CLOCK = re.compile(r"^clock (\S+) period ([\d.]+)$")
 FAULTS = re.compile(r"^constraint_faults (\d+)$")
 PARASITICS = re.compile(r"^parasitics unannotated (\d+) partial (\d+)$")
+PORT_DELAYS = re.compile(r"^port_delays (\d+) faults (\d+)$")
+LIBRARIES = re.compile(r"^libraries (\S+) (.+)$")
+# The cell libraries of each corner carry its process corner in their names
+CORNER_MARK = {"WC": "_SS_", "BC": "_FF_"}
 STEPS = ("synth", "layout", "equivalence")
 
 
@@ -39,7 +43,8 @@ def read_status(folder, step):
 
 def read_signoff(path):
     text = read_text(path)
-    figures = {"timing": {}, "clocks": {}, "fault_lines": []}
+    figures = {"timing": {}, "clocks": {}, "fault_lines": [], "delay_faults": [], "constraints": [],
+               "libraries": {}}
     for line in text.splitlines():
         match = TIMING.match(line)
         if match:
@@ -72,11 +77,25 @@ def read_signoff(path):
         if line.startswith("constraint_fault "):
             figures["fault_lines"].append(line.split(" ", 1)[1])
             continue
+        match = PORT_DELAYS.match(line)
+        if match:
+            figures["ports"], figures["delay_count"] = int(match.group(1)), int(match.group(2))
+            continue
+        if line.startswith("port_delay_fault "):
+            figures["delay_faults"].append(line.split(" ", 1)[1])
+            continue
+        if line.startswith("constraint "):
+            figures["constraints"].append(line.split(" ", 1)[1])
+            continue
+        match = LIBRARIES.match(line)
+        if match:
+            figures["libraries"][match.group(1)] = match.group(2).split()
+            continue
         if line.startswith("unrouted_net "):
             continue
         raise Missing(f"unparsed line in {path}: {line}")
     for key, word in (("nets", "nets"), ("cells", "cells"), ("faults", "constraint_faults"),
-                      ("unannotated", "parasitics")):
+                      ("unannotated", "parasitics"), ("ports", "port_delays")):
         if key not in figures:
             raise Missing(f"no {word} line in {path}")
     return figures
@@ -92,7 +111,7 @@ def read_drc(path):
                if name.startswith(key) and "__iter:" not in name)
 
 
-def unit_summary(build, unit, period):
+def unit_summary(build, unit, period, exceptions):
     folder = build / "pnr" / unit
     failures = []
     row = {"unit": unit}
@@ -110,6 +129,19 @@ def unit_summary(build, unit, period):
             failures.append(f"{unit}: {signoff['unrouted']} of {signoff['nets']} nets unrouted")
         if list(signoff["clocks"].values()) != [period]:
             failures.append(f"{unit}: clocks {signoff['clocks']}, not one clock of the stated {period:.1f} ps")
+        if signoff["ports"] == 0 or signoff["delay_count"] != 0 or signoff["delay_faults"]:
+            failures.append(f"{unit}: {signoff['delay_count']} port delay faults among {signoff['ports']} ports: "
+                            + "; ".join(signoff["delay_faults"][:5]))
+        for command in signoff["constraints"]:
+            if command not in exceptions:
+                failures.append(f"{unit}: constraint not named as a reasoned exception: {command}")
+        for corner, mark in CORNER_MARK.items():
+            cells = [name for name in signoff["libraries"].get(corner, []) if not name.startswith("fake")]
+            if not cells or any(mark not in name for name in cells):
+                failures.append(f"{unit}: the {corner} corner's cell libraries are not all {mark.strip('_')}: {cells}")
+        ends = {signoff["timing"][key][0] for key in signoff["timing"]}
+        if len(ends) > 1:
+            failures.append(f"{unit}: the corners and checks time different numbers of ends {sorted(ends)}")
         if signoff["unannotated"] != 0:
             failures.append(f"{unit}: {signoff['unannotated']} drivers without extracted parasitics")
         spef = flow / "results" / "asap7" / unit / "base" / "6_final.spef"
@@ -170,13 +202,16 @@ def main():
     parser.add_argument("--unit", action="append", default=[])
     parser.add_argument("--gate-run", action="append", default=[], help="a gate-level run to include")
     parser.add_argument("--period", type=float, required=True, help="the stated clock period in ps")
+    parser.add_argument("--exception", action="append", default=[],
+                        help="a constraint command the layout may carry, as the constraint writer gives it")
     parser.add_argument("--out", type=Path)
     args = parser.parse_args()
 
     rows = []
     failures = []
     for unit in args.unit:
-        row, unit_failures = unit_summary(args.build, unit, args.period)
+        exceptions = {" ".join(command.split()) for command in args.exception}
+        row, unit_failures = unit_summary(args.build, unit, args.period, exceptions)
         rows.append(row)
         failures += unit_failures
     lines = ["Times in ps, areas in um2; timing after routing and extraction"] + format_rows(rows)

@@ -60,6 +60,79 @@ foreach clock [all_clocks] {
   puts $figures [format "clock %s period %.1f" [get_name $clock] [get_property $clock period]]
 }
 
+# Read back the constraints in force. Each port must have a minimum and a maximum delay of
+# different values; every other command than the clock and the port delays is listed, and
+# the summary fails on any that the Makefile does not name as a reasoned exception.
+set scratch [file join $::env(REPORTS_DIR) 6_signoff_sdc.tmp]
+write_sdc $scratch
+set channel [open $scratch r]
+set text [string map [list "\\\n" " "] [read $channel]]
+close $channel
+file delete $scratch
+array set port_delay {}
+set commands {}
+foreach line [split $text "\n"] {
+  set line [regsub -all {\s+} [string trim $line] " "]
+  if {$line eq "" || [string index $line 0] eq "#"} {
+    continue
+  }
+  if {[regexp {^set_(input|output)_delay (\S+) (.*)\[get_ports (\{[^\}]+\}|[^\s\{\}]+)\]$} $line -> \
+      direction value options port]} {
+    set port [string trim $port "{}"]
+    set kinds {}
+    foreach kind {min max} {
+      if {[string match "*-$kind *" $options]} {
+        lappend kinds $kind
+      }
+    }
+    if {$kinds eq {}} {
+      set kinds {min max}
+    }
+    foreach kind $kinds {
+      lappend port_delay($port,$kind) $value
+    }
+    set port_delay($port,seen) 1
+    continue
+  }
+  if {[regexp {^(current_design|create_clock|set_propagated_clock) } $line]} {
+    continue
+  }
+  lappend commands $line
+}
+set delay_faults {}
+foreach key [array names port_delay *,seen] {
+  set port [lindex [split $key ,] 0]
+  foreach kind {min max} {
+    if {![info exists port_delay($port,$kind)]} {
+      lappend delay_faults "$port has no $kind delay"
+    }
+  }
+  if {[info exists port_delay($port,min)] && [info exists port_delay($port,max)]} {
+    foreach value $port_delay($port,max) {
+      if {$value in $port_delay($port,min)} {
+        lappend delay_faults "$port has one value for its minimum and maximum delay"
+        break
+      }
+    }
+  }
+}
+puts $figures "port_delays [llength [array names port_delay *,seen]] faults [llength $delay_faults]"
+foreach fault [lsort $delay_faults] {
+  puts $figures "port_delay_fault $fault"
+}
+foreach command $commands {
+  puts $figures "constraint $command"
+}
+
+# Name the libraries of each corner
+foreach corner $::env(CORNERS) {
+  set names {}
+  foreach file $::env(${corner}_LIB_FILES) {
+    lappend names [file tail $file]
+  }
+  puts $figures "libraries $corner [join $names { }]"
+}
+
 # List the constraint faults: a port without its minimum or maximum delay, an unclocked
 # register, an endpoint no path constrains, a loop or a clock defined twice. Any of them leaves
 # a path out of the slack figures above, so the summary fails on each. The check prints one
