@@ -14,7 +14,7 @@ NETS = re.compile(r"^nets (\d+) unrouted (\d+)$")
 CELLS = re.compile(r"^cells (\d+) macros (\d+) area ([\d.]+) core ([\d.]+) utilization ([\d.]+)$")
 CLOCK = re.compile(r"^clock (\S+) period ([\d.]+)$")
 FAULTS = re.compile(r"^constraint_faults (\d+)$")
-PARASITICS = re.compile(r"^parasitics unannotated (\d+) partial (\d+)$")
+PARASITICS = re.compile(r"^parasitics unannotated (\d+) partial (\d+) dangling (\d+)$")
 PORT_DELAYS = re.compile(r"^port_delays (\d+) faults (\d+)$")
 LIBRARIES = re.compile(r"^libraries (\S+) (.+)$")
 # The cell libraries of each corner carry its process corner in their names

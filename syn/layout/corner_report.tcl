@@ -42,18 +42,45 @@ foreach corner $::env(CORNERS) {
 file delete $scratch
 
 # Count the drivers without extracted parasitics, which would leave the figures above on
-# estimated wires or none
+# estimated wires or none. An output pin whose net reaches nothing else, such as an unused
+# carry of an adder cell, has no wire to extract and is counted apart.
 set scratch [file join $::env(REPORTS_DIR) 6_signoff_parasitics.tmp]
-report_parasitic_annotation > $scratch
+report_parasitic_annotation -report_unannotated > $scratch
 set channel [open $scratch r]
-set annotation [read $channel]
+set annotation [split [read $channel] "\n"]
 close $channel
 file delete $scratch
-if {![regexp {Found (\d+) unannotated drivers} $annotation -> unannotated]
-    || ![regexp {Found (\d+) partially unannotated drivers} $annotation -> partial]} {
-  error "corner_report.tcl: no driver counts in the parasitic annotation report"
+set heading none
+set counted {none 0 whole 0 part 0}
+set found {whole 0 part 0 dangling 0}
+foreach line $annotation {
+  if {[regexp {^Found (\d+) unannotated drivers} $line -> count]} {
+    set heading whole
+    dict set counted whole $count
+  } elseif {[regexp {^Found (\d+) partially unannotated drivers} $line -> count]} {
+    set heading part
+    dict set counted part $count
+  } elseif {[regexp {^\s+(\S+)$} $line -> pin] && $heading ne "none"} {
+    set net [get_nets -quiet -of_objects [get_pins -quiet $pin]]
+    set reach 0
+    if {$net ne ""} {
+      set reach [expr {[llength [get_pins -quiet -of_objects $net]] + [llength [get_ports -quiet -of_objects $net]]}]
+    }
+    if {$heading eq "whole" && $net ne "" && $reach == 1} {
+      dict incr found dangling
+    } else {
+      dict incr found $heading
+    }
+  } elseif {[string trim $line] ne ""} {
+    error "corner_report.tcl: unparsed line of the parasitic annotation report: $line"
+  }
 }
-puts $figures "parasitics unannotated $unannotated partial $partial"
+if {[dict get $counted whole] != [dict get $found whole] + [dict get $found dangling]
+    || [dict get $counted part] != [dict get $found part]} {
+  error "corner_report.tcl: the parasitic annotation report lists other counts than it gives"
+}
+puts $figures [format "parasitics unannotated %d partial %d dangling %d" [dict get $found whole] \
+  [dict get $found part] [dict get $found dangling]]
 
 # Give the period of every clock, which the summary compares with the stated clock
 foreach clock [all_clocks] {

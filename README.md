@@ -169,8 +169,12 @@ The register headers for software are [sw/slk_regs.h](sw/slk_regs.h),
 
 ## Building and testing
 
-The test command is `make ci`. The CI script `.ci/run` installs NumPy and
-SciPy in `build/venv` and then calls it. `make ci` runs `lint` and `elab`,
+The test command is `make ci`. The CI script `.ci/run` installs the system
+packages it needs, makes the model's Python environment (`make venv`: NumPy
+and SciPy at the versions of `dv/model/requirements.txt` in `build/venv`) and
+then calls it. Any target that needs the model makes that environment on first
+use, which needs the package index once; an environment that already imports
+both is kept. `make ci` runs `lint` and `elab`,
 then `test` and `measure` in one call, then `coverage`, `formal` and
 `mutants` in one call, each on all four blocks:
 
