@@ -336,6 +336,10 @@ slk_event_processor_layout_MACROS := fakeram7_256x32:4
 slk_merger_layout_MACROS := fakeregfile_128x64:4
 slk_registers_layout_PARAMS := NUM_CHANNELS=8
 
+# The whole discriminator is laid out in one piece by make pnr-slk_top, which make pnr
+# does not yet call
+PNR_WHOLE := slk_top
+
 # The analyzer, the gain engine and the filter are laid out whole, from their own file lists
 slk_analyzer_top_SOURCES := $(MODEL_FILES) $(ANALYZER_FILES)
 slk_gain_top_SOURCES := $(GAIN_FILES)
@@ -391,7 +395,7 @@ pnr-$(1):
 .PHONY: pnr-$(1)
 endef
 
-$(foreach unit,$(PNR_UNITS) $(ANALYZER_TOPS) $(GAIN_TOPS) $(FILTER_TOPS),$(eval $(call pnr_rules,$(unit))))
+$(foreach unit,$(PNR_UNITS) $(PNR_WHOLE) $(ANALYZER_TOPS) $(GAIN_TOPS) $(FILTER_TOPS),$(eval $(call pnr_rules,$(unit))))
 
 # Netlist of the whole block from make synth, renamed for the testbench wrapper
 $(GATE_DIR)/slk_top_netlist.v: $(GATE_NETLIST)
