@@ -42,10 +42,49 @@ fi
 
 # Give the stages the macro boxes
 # The stages instantiate the macros without defining them, and eqcheck then
-# leaves the whole ladder of stages out of its search.
+# leaves the whole ladder of stages out of its search. gatesyn packs the stages
+# of a large design with gzip, and eqcheck refuses bytes behind the gzip member,
+# so a packed stage is repacked whole, boxes included. Its header is kept but
+# for the time field, where gatesyn gives the length that eqcheck reads back.
+# That length grows by the boxes, and eqcheck leaves out a stage whose length
+# differs from it.
 if [ -d "$work/in/stages" ] && [ -s "$work/in/ref.v.boxes" ]; then
   for stage in "$work/in/stages"/*.v; do
-    cat "$work/in/ref.v.boxes" >> "$stage"
+    if [ "$(head -c 2 "$stage" | od -An -tx1 | tr -d ' ')" = 1f8b ]; then
+      python3 - "$stage" "$work/in/ref.v.boxes" <<'REPACK' || { echo "FAIL equivalence $top: cannot repack $stage"; exit 1; }
+import struct
+import sys
+import zlib
+
+stage, boxes = sys.argv[1], sys.argv[2]
+data = open(stage, "rb").read()
+flags = data[3]
+end = 10
+if flags & 4:
+    end += 2 + struct.unpack("<H", data[end:end + 2])[0]
+for bit in (8, 16):
+    if flags & bit:
+        end = data.index(b"\0", end) + 1
+header = bytearray(data[:end])
+if flags & 2:
+    header[3] = flags & ~2
+    end += 2
+boxes_text = open(boxes, "rb").read()
+length = struct.unpack("<I", data[4:8])[0] + len(boxes_text)
+header[4:8] = struct.pack("<I", length & 0xFFFFFFFF)
+unpack = zlib.decompressobj(-15)
+text = unpack.decompress(data[end:]) + unpack.flush()
+if not unpack.eof or len(unpack.unused_data) != 8:
+    sys.exit(f"{stage}: not one whole gzip member")
+text += boxes_text
+pack = zlib.compressobj(1, zlib.DEFLATED, -15)
+body = pack.compress(text) + pack.flush()
+trailer = struct.pack("<II", zlib.crc32(text) & 0xFFFFFFFF, len(text) & 0xFFFFFFFF)
+open(stage, "wb").write(bytes(header) + body + trailer)
+REPACK
+    else
+      cat "$work/in/ref.v.boxes" >> "$stage"
+    fi
   done
 fi
 
