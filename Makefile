@@ -336,8 +336,8 @@ slk_event_processor_layout_MACROS := fakeram7_256x32:4
 slk_merger_layout_MACROS := fakeregfile_128x64:4
 slk_registers_layout_PARAMS := NUM_CHANNELS=8
 
-# The whole discriminator is laid out in one piece by make pnr-slk_top, which make pnr
-# does not yet call
+# The whole discriminator is also laid out in one piece, which times the paths between its
+# units after routing
 PNR_WHOLE := slk_top
 
 # The analyzer, the gain engine and the filter are laid out whole, from their own file lists
@@ -562,11 +562,11 @@ pnr-gate-filter: synth-slk_filter_top
 	@$(MAKE) --no-print-directory pnr-gate-filter-reset pnr-gate-filter-top
 
 # Everything of make pnr; it fails on any unmet check
-pnr: $(addprefix pnr-,$(PNR_UNITS) $(ANALYZER_TOPS) $(GAIN_TOPS) $(FILTER_TOPS)) pnr-gate \
+pnr: $(addprefix pnr-,$(PNR_UNITS) $(PNR_WHOLE) $(ANALYZER_TOPS) $(GAIN_TOPS) $(FILTER_TOPS)) pnr-gate \
 	$(if $(ANALYZER_TOPS),pnr-gate-analyzer) $(if $(GAIN_TOPS),pnr-gate-gain) $(if $(FILTER_TOPS),pnr-gate-filter)
 	@mkdir -p $(BUILD)/pnr
 	@python3 scripts/pnr_summary.py --build $(BUILD) --period $(CLOCK_PERIOD_PS) $(PNR_EXCEPTIONS) \
-	  $(addprefix --unit ,$(PNR_UNITS) $(ANALYZER_TOPS) $(GAIN_TOPS) $(FILTER_TOPS)) \
+	  $(addprefix --unit ,$(PNR_UNITS) $(PNR_WHOLE) $(ANALYZER_TOPS) $(GAIN_TOPS) $(FILTER_TOPS)) \
 	  --gate-run reset --gate-run top_$(GATE_CASE) \
 	  $(if $(ANALYZER_TOPS),--gate-run analyzer_reset --gate-run analyzer_$(ANALYZER_GATE_CASE)) \
 	  $(if $(GAIN_TOPS),--gate-run gain_reset --gate-run gain_$(GAIN_GATE_CASE)) \
