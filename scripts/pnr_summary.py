@@ -49,6 +49,8 @@ def read_signoff(path):
         match = TIMING.match(line)
         if match:
             corner, check, ends, worst, tns = match.groups()
+            if (corner, check) in figures["timing"]:
+                raise Missing(f"repeated {corner} {check} line in {path}")
             figures["timing"][(corner, check)] = (int(ends), None if worst == "none" else float(worst),
                                                   float(tns))
             continue
