@@ -4480,13 +4480,17 @@ The README lists each known issue in one line. This section gives the detail.
   the CFD product behind the applied select (102 ps) and the merger's release
   compare against the time base (84 ps). The same five units were short, in a
   different order, before the last change to the register unit, which touched
-  none of them. No timing exception was added, and every unit's routed layout
-  meets setup and hold at both corners.
+  none of them. No timing exception was added, and the whole discriminator's
+  routed layout meets setup by 93.7 ps and hold by 7.4 ps, as does every
+  unit's at both corners.
 
-* The full discriminator is laid out only unit by unit, and the register block
-  at 8 channels (40,122 cells, just above the 40,000-cell limit for a whole
-  unit). The macros of the merger and of the analyzer are placed by a script,
-  because the macro placer's own choice did not route.
+* The macros of the merger, of the analyzer and of the whole discriminator
+  are placed by a script, because the macro placer's own choice did not route:
+  it set register files flipped, inside the core or off the M4 track grid, and
+  the router left violations around their pins (294 at the whole
+  discriminator). The register block is laid out alone at 8 channels (40,943
+  cells after synthesis and 48,168 after layout); at 16 channels it is laid
+  out only within the whole discriminator.
 
 * Icarus cannot read interface ports, so the Icarus runs go through a netlist
   that Yosys writes from the RTL, without the bound checkers. Icarus simulates

@@ -349,11 +349,23 @@ repair and misses by 46 ps on ideal clocks before repair, on the judge's
 35-bit low sum in the clock after arrival. Its routed layout meets setup by
 156 ps at the slow corner.
 
-Layout (`make pnr`) takes the discriminator unit by unit from one settings
-file and one SDC, because the full block is far past 40,000 cells, and the
-register block at 8 channels. The analyzer is laid out whole with its five
-macros, and the gain engine and the filter whole. After routing, at the slow (WC) and fast
-(BC) corners:
+Layout (`make pnr`) takes the discriminator whole, with its 40 macros placed
+by a script, and also unit by unit from the same settings file and SDC: the
+channel, the event processor, the merger and the time base at full size, and
+the register block at 8 channels, the size at which it was first laid out
+alone. The whole layout times the paths between the units, which the unit
+layouts see only as port delays. The analyzer is laid out whole with its five
+macros, and the gain engine and the filter whole. Each layout fails
+`make pnr` on a net left unrouted, any router violation count above 0,
+negative setup or hold slack at either corner, timing without the final
+extraction, a clock other than 2 ns, a port without separate minimum and
+maximum delays, an untimed register or endpoint, a timing exception other
+than the reasoned false path from `sync_in`, a corner on the other corner's
+libraries, or an equivalence proof that does not end in a proof; and
+`make pnr` fails on any gate-level run that does not pass. Plain `make synth`
+and then plain `make pnr` passed on a clean clone (commit 4bbdb54) with an
+empty `HOME`, in 41 s and 19 minutes 25 seconds on 8 cores, with 8.1 GB at
+the peak. After routing, at the slow (WC) and fast (BC) corners:
 
 | Unit | Cells | Macros | WC setup | WC hold | BC setup | BC hold | DRC | Equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -362,6 +374,7 @@ macros, and the gain engine and the filter whole. After routing, at the slow (WC
 | `slk_merger` | 26,285 | 4 | 49.6 ps | 53.4 ps | 647.5 ps | 20.3 ps | 0 | proved |
 | `slk_timebase` | 666 | 0 | 194.4 ps | 34.6 ps | 813.8 ps | 30.0 ps | 0 | proved |
 | `slk_registers` (8 channels) | 48,168 | 0 | 139.7 ps | 66.7 ps | 527.1 ps | 28.2 ps | 0 | proved |
+| `slk_top` (whole discriminator) | 436,587 | 40 | 93.7 ps | 27.7 ps | 485.7 ps | 7.4 ps | 0 | proved |
 | `slk_analyzer_top` (whole) | 29,503 | 5 | 444.8 ps | 52.6 ps | 633.4 ps | 18.2 ps | 0 | proved |
 | `slk_gain_top` (whole) | 40,607 | 0 | 457.6 ps | 49.8 ps | 636.2 ps | 21.0 ps | 0 | proved |
 | `slk_filter_top` (whole) | 26,332 | 0 | 156.0 ps | 45.4 ps | 550.1 ps | 18.0 ps | 0 | proved |
@@ -380,10 +393,9 @@ buffers that repair added.
 Each line gives the issue and its reason. The detail of each is in the
 section "Known issues in detail" of the test plan.
 
-- Synthesis of the discriminator meets 2 ns only by the estimate after repair (4 ps to spare), with five paths short on ideal clocks, because the gate-sum product, the ratio multiply, the integrator's prefix-sum enable, the CFD product and the merger's release compare were not pipelined further. Every routed unit meets setup and hold at both corners.
+- Synthesis of the discriminator meets 2 ns only by the estimate after repair (4 ps to spare), with five paths short on ideal clocks, because the gate-sum product, the ratio multiply, the integrator's prefix-sum enable, the CFD product and the merger's release compare were not pipelined further. The whole discriminator and every unit meet setup and hold at both corners after routing.
 - Synthesis of the filter misses 2 ns by 46 ps on ideal clocks before repair (1 ps to spare after repair), because the judge's 35-bit low sum is taken in one clock. Its routed layout meets setup by 156 ps.
-- The full discriminator is laid out only unit by unit, and its register block at 8 channels, because each is past the 40,000 cells of a block laid out whole.
-- The macros of the merger and of the analyzer are placed by a script, because the macro placer's own choice did not route.
+- The macros of the merger, of the analyzer and of the whole discriminator are placed by a script, because the macro placer's own choice did not route.
 - The Icarus runs go through a netlist without the bound checkers and stay outside `make ci`, because Icarus cannot read interface ports and simulates the discriminator at 50 to 60 clocks a second.
 - The proofs run at reduced sizes (merger at 4 channels, analyzer with 4 history entries and 8 bins, gain engine at 4 channels, filter with a FIFO of 3 records) and prove no loss or duplication but not every kind of progress, because the full sizes are out of reach of the solvers. The filter's judge rules and registers are not proven.
 - A 60 LSB pulse 9 samples ahead of a 600 LSB pulse is left unflagged in one case in four, because the pile-up rule cannot see it; the model does the same.
