@@ -17,6 +17,9 @@ FAULTS = re.compile(r"^constraint_faults (\d+)$")
 PARASITICS = re.compile(r"^parasitics unannotated (\d+) partial (\d+) dangling (\d+)$")
 PORT_DELAYS = re.compile(r"^port_delays (\d+) faults (\d+)$")
 LIBRARIES = re.compile(r"^libraries (\S+) (.+)$")
+# Lines that name one item each, and the list of the figures that keeps them
+LISTED = {"constraint_fault": "fault_lines", "port_delay_fault": "delay_faults", "constraint": "constraints",
+          "unrouted_net": None}
 # The cell libraries of each corner carry its process corner in their names
 CORNER_MARK = {"WC": "_SS_", "BC": "_FF_"}
 STEPS = ("synth", "layout", "equivalence")
@@ -76,24 +79,18 @@ def read_signoff(path):
         if match:
             figures["unannotated"] = int(match.group(1)) + int(match.group(2))
             continue
-        if line.startswith("constraint_fault "):
-            figures["fault_lines"].append(line.split(" ", 1)[1])
-            continue
         match = PORT_DELAYS.match(line)
         if match:
             figures["ports"], figures["delay_count"] = int(match.group(1)), int(match.group(2))
-            continue
-        if line.startswith("port_delay_fault "):
-            figures["delay_faults"].append(line.split(" ", 1)[1])
-            continue
-        if line.startswith("constraint "):
-            figures["constraints"].append(line.split(" ", 1)[1])
             continue
         match = LIBRARIES.match(line)
         if match:
             figures["libraries"][match.group(1)] = match.group(2).split()
             continue
-        if line.startswith("unrouted_net "):
+        word, _, rest = line.partition(" ")
+        if word in LISTED:
+            if LISTED[word]:
+                figures[LISTED[word]].append(rest)
             continue
         raise Missing(f"unparsed line in {path}: {line}")
     for key, word in (("nets", "nets"), ("cells", "cells"), ("faults", "constraint_faults"),
