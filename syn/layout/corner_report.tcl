@@ -3,26 +3,33 @@
 set figures_file [file join $::env(REPORTS_DIR) 6_signoff.txt]
 set figures [open $figures_file w]
 
+# Run a report into a scratch file and give back its text
+proc report_text {args} {
+  set scratch [file join $::env(REPORTS_DIR) 6_signoff_report.tmp]
+  {*}$args > $scratch
+  set channel [open $scratch r]
+  set text [read $channel]
+  close $channel
+  file delete $scratch
+  return $text
+}
+
 # Read the slack column of an endpoint report
-proc endpoint_slacks {file_name} {
+proc endpoint_slacks {text} {
   set slacks {}
-  set channel [open $file_name r]
-  foreach line [split [read $channel] "\n"] {
+  foreach line [split $text "\n"] {
     if {[regexp {\s(-?[\d.]+)\s+\((MET|VIOLATED)\)\s*$} $line -> slack]} {
       lappend slacks $slack
     }
   }
-  close $channel
   return $slacks
 }
 
 # Time each corner for setup and hold
-set scratch [file join $::env(REPORTS_DIR) 6_signoff_ends.tmp]
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
-    report_checks -corner $corner -path_delay $delay -format end -group_path_count 1000000 \
-      -endpoint_path_count 1 > $scratch
-    set slacks [endpoint_slacks $scratch]
+    set slacks [endpoint_slacks [report_text report_checks -corner $corner -path_delay $delay -format end \
+      -group_path_count 1000000 -endpoint_path_count 1]]
     set worst none
     set total 0.0
     foreach slack $slacks {
@@ -39,19 +46,13 @@ foreach corner $::env(CORNERS) {
       > [file join $::env(REPORTS_DIR) 6_signoff_${corner}_${check}.rpt]
   }
 }
-file delete $scratch
 
 # Count the drivers without extracted parasitics, which would leave the figures above on
 # estimated wires or none. An output pin whose net reaches nothing else, such as an unused
 # carry of an adder cell, has no wire to extract and is counted apart.
-set scratch [file join $::env(REPORTS_DIR) 6_signoff_parasitics.tmp]
-report_parasitic_annotation -report_unannotated > $scratch
-set channel [open $scratch r]
-set annotation [split [read $channel] "\n"]
-close $channel
-file delete $scratch
+set annotation [split [report_text report_parasitic_annotation -report_unannotated] "\n"]
 set heading none
-set counted {none 0 whole 0 part 0}
+set counted {whole 0 part 0}
 set found {whole 0 part 0 dangling 0}
 foreach line $annotation {
   if {[regexp {^Found (\d+) unannotated drivers} $line -> count]} {
@@ -164,18 +165,16 @@ foreach corner $::env(CORNERS) {
 # register, an endpoint no path constrains, a loop or a clock defined twice. Any of them leaves
 # a path out of the slack figures above, so the summary fails on each. The check prints one
 # line per fault with the names indented below it; any other line counts as a fault too.
-set scratch [file join $::env(REPORTS_DIR) 6_signoff_setup.tmp]
-check_setup -verbose > $scratch
-set channel [open $scratch r]
+set text [report_text check_setup -verbose]
+set channel [open [file join $::env(REPORTS_DIR) 6_signoff_constraints.rpt] w]
+puts -nonewline $channel $text
+close $channel
 set warnings {}
-foreach line [split [read $channel] "\n"] {
+foreach line [split $text "\n"] {
   if {[string trim $line] ne "" && ![string match "  *" $line]} {
     lappend warnings $line
   }
 }
-close $channel
-file copy -force $scratch [file join $::env(REPORTS_DIR) 6_signoff_constraints.rpt]
-file delete $scratch
 puts $figures "constraint_faults [llength $warnings]"
 foreach line $warnings {
   puts $figures "constraint_fault $line"
