@@ -365,8 +365,9 @@ libraries, or an equivalence proof that does not end in a proof; and
 `make pnr` fails on any gate-level run that does not pass. Plain `make synth`
 and then plain `make pnr` passed on a clean clone (commit 4bbdb54) with an
 empty `HOME`, in 41 s and 19 minutes 25 seconds on 8 cores, with 8.1 GB at
-the peak. After that run only the sign-off scripts were reworked, without a
-change to what they check: the summary gave the same pass on that run's
+the peak. After that run only the sign-off scripts changed, to fail a report
+that gives one corner's check twice and to share their reading of reports and
+lines: the summary gave the same pass on that run's
 results, and the time base and the merger, laid out again, gave the same
 figures line for line; the other seven layouts and the gate-level runs were
 not run again. After routing, at the slow (WC) and fast (BC) corners:
