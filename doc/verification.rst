@@ -4574,15 +4574,18 @@ The README lists each known issue in one line. This section gives the detail.
   make variables after a firing row's test, and the following of a row's line
   through the history.
 
-* ``.ci/run`` took 48 minutes 13 seconds of wall time and 260 minutes of
-  processor time (244 user, 16 system) on 8 cores shared with other runs,
-  against aims of 30 minutes and 150 processor-minutes. The run before the
-  sync, short-reset and gate-engine changes took 40 minutes 31 seconds and
-  200 processor-minutes. The shared compiler cache brought a mutant's build
-  down to what its fault changed, but the filter's judge mutants each run the
-  judge unit test's 40,000 random records on two seeds, 260 to 410 seconds
-  apiece under the load of the run, and the analyzer's history proof takes
-  about 20 minutes with eight prefetch entries per reader, against 3 to 5
+* ``.ci/run`` took 24 minutes 13 seconds of wall time and 148 minutes of
+  processor time (136 user, 11 system) on 8 cores, 2 processor-minutes
+  inside the aims of 30 minutes and 150 processor-minutes. The run before it,
+  on the same simulations with other runs sharing the 8 cores, took 48
+  minutes 13 seconds and 260 processor-minutes, and the one before the sync,
+  short-reset and gate-engine changes 40 minutes 31 seconds and 200. On 2
+  cores the latest run would take at least 74 minutes. The shared compiler
+  cache brought a mutant's build down to what its fault changed, but the
+  filter's judge mutants each run the judge unit test's 40,000 random records
+  on two seeds, 124 to 217 seconds apiece in the latest run and 260 to 410
+  under load, and the analyzer's history proof takes 14 minutes (8 of
+  processor time) with eight prefetch entries per reader, against 3 to 5
   with two. Running each judge mutant against a shorter case that kills it,
   and proving the history at a smaller prefetch depth, are the next steps.
 

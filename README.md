@@ -196,12 +196,12 @@ runs of `test`. A run ends at 100 errors on either simulator. The Verilator
 builds compile through ccache when it is installed (`.ci/run` installs it),
 so the mutants' copies of the tree recompile only what their fault changed.
 
-`.ci/run` took 48 minutes 13 seconds of wall time and 260 minutes of
-processor time (244 user, 16 system) on an 8-core machine shared with other
-runs, from a clean checkout with an empty `HOME`. The run before the sync,
-short-reset and gate-engine changes took 40 minutes 31 seconds and 200
-processor-minutes. The aims of 30 minutes and 150 processor-minutes are not
-met, see the known issues. `make mutants` follows each row's line through the
+`.ci/run` took 24 minutes 13 seconds of wall time and 148 minutes of
+processor time (136 user, 11 system) on an 8-core machine, from a clean
+checkout with an empty `HOME`, within the aims of 30 minutes and 150
+processor-minutes by 2 processor-minutes. The run before it, on the same
+simulations with other runs sharing the machine, took 48 minutes 13 seconds
+and 260 processor-minutes, so the aims are not met, see the known issues. `make mutants` follows each row's line through the
 git history, so it needs a full clone, and `.ci/run` fetches the history of a
 shallow one.
 
@@ -410,7 +410,7 @@ section "Known issues in detail" of the test plan.
 - No analyzer, gain engine or filter case reaches a nonzero high word of a 64-bit counter at the top level, because 2^32 events take too long to simulate; the carry is shown in the analyzer's counter unit test only.
 - Five mutants (m004, m034, m060, m071, m106) are waived as equivalent by written reasoning, not by an equivalence tool, and m039 is killed only by a unit test, because the register block never selects a counter past the last one.
 - `make checker-firing` fails and stays outside `make ci`, because some assertions cannot fire on Verilator's two-state runs, some rows' lines have moved, f007 and f016 no longer fire, and the analyzer's and the gain engine's rows were not run again on the current checkers.
-- `.ci/run` takes 260 processor-minutes and 48 minutes 13 seconds on 8 cores against aims of 150 and 30, because the filter's judge mutants run the 40,000-record judge unit test and the analyzer's history proof takes about 20 minutes with its eight-entry buffers; on 2 cores it would take over two hours.
+- `.ci/run` meets its aims of 150 processor-minutes and 30 minutes only on an unshared 8-core machine (148 and 24 minutes 13 seconds; 260 and 48 minutes 13 seconds when shared), because the filter's judge mutants run the 40,000-record judge unit test and the analyzer's history proof takes 14 minutes with its eight-entry buffers; on 2 cores it would take at least 74 minutes.
 - Verilator gives no expression coverage and no line points on continuous assignments, so the coverage figure does not cover them.
 - The equivalence checker finds unknown values in the reference of five units, and those proofs pass with the values left free.
 - The gain engine's closed-loop figures are the worst over seeds 1 to 3, so each rests on a few draws and is not a statistical bound.
