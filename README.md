@@ -197,11 +197,14 @@ builds compile through ccache when it is installed (`.ci/run` installs it),
 so the mutants' copies of the tree recompile only what their fault changed.
 
 `.ci/run` took 24 minutes 13 seconds of wall time and 148 minutes of
-processor time (136 user, 11 system) on an 8-core machine, from a clean
-checkout with an empty `HOME`, within the aims of 30 minutes and 150
-processor-minutes by 2 processor-minutes. The run before it, on the same
-simulations with other runs sharing the machine, took 48 minutes 13 seconds
-and 260 processor-minutes, so the aims are not met, see the known issues. `make mutants` follows each row's line through the
+processor time (136 user, 11 system) on an 8-core machine with only two short
+layout runs beside it, from a clean checkout of commit 0007b9c with an empty
+`HOME`, within the aims of 30 minutes and 150 processor-minutes by 2
+processor-minutes; the commits after it change only documents and the layout
+sign-off scripts, which `make ci` does not run. The run before it, on the
+same simulations with other runs sharing the machine, took 48 minutes 13
+seconds and 260 processor-minutes, so the aims hold only on an unshared
+machine, see the known issues. `make mutants` follows each row's line through the
 git history, so it needs a full clone, and `.ci/run` fetches the history of a
 shallow one.
 
