@@ -450,9 +450,12 @@ pnr-gate-analyzer-reset: $(ANALYZER_GATE_NETLIST)
 	grep -q '^PASS' $$dir/run.log && ! grep -Eq '^(FAIL|ERROR)' $$dir/run.log || status=1; \
 	mark $$status $$start $(GATE_DIR)/status/analyzer_reset
 
-# One short analyzer case on the netlist, with the port monitors and the model check. The cover
-# points stay out, because they bind to internal signals of the RTL that the netlist does not have.
-ANALYZER_GATE_MONITORS := $(filter-out %_cover.sv,$(call list_files,dv/analyzer/slk_tb_analyzer_monitors.f))
+# Monitors of a gate-level case: the cover points stay out, because they bind to internal signals
+# of the RTL that the netlist does not have
+gate_monitors = $(filter-out %_cover.sv %_cover_bind.sv,$(call list_files,$(1)))
+
+# One short analyzer case on the netlist, with the port monitors and the model check
+ANALYZER_GATE_MONITORS := $(call gate_monitors,dv/analyzer/slk_tb_analyzer_monitors.f)
 pnr-gate-analyzer-top: $(GATE_DIR)/slk_analyzer_top_netlist.v $(ANALYZER_CASES)/$(ANALYZER_GATE_CASE)/cmds.txt
 	@$(STEP_MARK); run=analyzer_$(ANALYZER_GATE_CASE); dir=$(GATE_DIR)/$$run; rm -rf $$dir; \
 	mkdir -p $$dir $(GATE_DIR)/status; \
@@ -494,9 +497,8 @@ pnr-gate-gain-reset: $(GAIN_GATE_NETLIST)
 	grep -q '^PASS' $$dir/run.log && ! grep -Eq '^(FAIL|ERROR)' $$dir/run.log || status=1; \
 	mark $$status $$start $(GATE_DIR)/status/gain_reset
 
-# One short gain engine case on the netlist, with the port monitors and the model check. The cover
-# points stay out, because they bind to internal signals of the RTL that the netlist does not have.
-GAIN_GATE_MONITORS := $(filter-out %_cover.sv %_cover_bind.sv,$(call list_files,dv/gain/slk_tb_gain_monitors.f))
+# One short gain engine case on the netlist, with the port monitors and the model check
+GAIN_GATE_MONITORS := $(call gate_monitors,dv/gain/slk_tb_gain_monitors.f)
 pnr-gate-gain-top: $(GATE_DIR)/slk_gain_top_netlist.v $(GAIN_CASES)/$(GAIN_GATE_CASE)/cmds.txt
 	@$(STEP_MARK); run=gain_$(GAIN_GATE_CASE); dir=$(GATE_DIR)/$$run; rm -rf $$dir; \
 	mkdir -p $$dir $(GATE_DIR)/status; \
