@@ -370,7 +370,8 @@ and then plain `make pnr` passed on a clean clone (commit 4bbdb54) with an
 empty `HOME`, in 41 s and 19 minutes 25 seconds on 8 cores, with 8.1 GB at
 the peak. After that run only the sign-off scripts changed, to fail a report
 that gives one corner's check twice and to share their reading of reports and
-lines: the summary gave the same pass on that run's
+lines, and the make function that lists the gate-level monitors, whose lists
+are file for file the same: the summary gave the same pass on that run's
 results, and the time base and the merger, laid out again, gave the same
 figures line for line; the other seven layouts and the gate-level runs were
 not run again. After routing, at the slow (WC) and fast (BC) corners:
