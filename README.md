@@ -200,8 +200,9 @@ so the mutants' copies of the tree recompile only what their fault changed.
 processor time (136 user, 11 system) on an 8-core machine with only two short
 layout runs beside it, from a clean checkout of commit 0007b9c with an empty
 `HOME`, within the aims of 30 minutes and 150 processor-minutes by 2
-processor-minutes; the commits after it change only documents and the layout
-sign-off scripts, which `make ci` does not run. The run before it, on the
+processor-minutes; the commits after it change only documents, the layout
+sign-off scripts and the form of the gate-level monitor lists of `make pnr`,
+none of which `make ci` runs. The run before it, on the
 same simulations with other runs sharing the machine, took 48 minutes 13
 seconds and 260 processor-minutes, so the aims hold only on an unshared
 machine, see the known issues. `make mutants` follows each row's line through the
